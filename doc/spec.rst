@@ -1,0 +1,705 @@
+=====================================
+imp-watch: debug bridge specification
+=====================================
+
+.. contents::
+   :local:
+   :depth: 1
+
+Overview
+========
+
+imp-watch gives a JTAG probe and the host FPGA's SPI link the same access to a
+small register file and to NUM_WP hardware watchpoints. A watchpoint that matches
+a cycle of the control sequencer's bus halts the sequencer (``break_o``) and
+freezes the sample snapshot buffer (``freeze_o``) one system clock after the edge
+that sampled the cycle. The scheme follows "JTAG Debugging Principles", sections
+2.4 to 2.6 (scan chain 2, the debug control register, the watchpoint registers and
+their worked example); this block is its own design and implements a subset.
+
+Both hosts reach the register file through one 38-bit access record
+``{write, address[4:0], data[31:0]}``.
+
+::
+
+            TCK domain                          system domain (clk_i)
+  tck tms tdi trst_n
+   +---------+  +-------------+  +------------+ | +------------+  +----------+  +-------------+
+   | tap_fsm |->| tap_regs    |->| jchan_tck  |=|>| jchan_sys  |->|          |  | wp_unit x N |
+   +---------+  | IR, BYPASS, |  | payload,   |<|=| ack, resp. |  | host_arb |->| dbg_regs    |
+                | IDCODE, sel,|  | req, READY | | +------------+  | JTAG>SPI |  |  mailbox    |
+     tdo <------| debug chain |  +------------+ |                 |          |  +------+------+
+                +-------------+                 | +------------+  |          |         | hit
+            SCLK domain                         | | spi_port   |->|          |  +------v------+
+  sclk cs_n mosi +-----------+ frame, count     | | CS_n sync, |  +----------+  | halt_ctrl   |--> break_o
+   ------------->| spi_shift |=================>| | commit,    |                |             |--> freeze_o
+   miso <--------|           |<=================| | response   |                +------^------+--> dbgack_o
+                 +-----------+ response, clear  | +------------+                       |    --> intdis_o
+                                                |          bus_* --> [ bus_sample ] ---+    --> monitor_irq_o
+
+``=>`` marks a clock-domain crossing. Every crossing is described in `Crossings`_.
+
+Parameters
+----------
+
+============= ============= ===========================================================
+parameter     default       legal values
+============= ============= ===========================================================
+NUM_WP        2             1 to 3 (the map has room for three watchpoints)
+ADDR_W        32            1 to 32; registers and reads are zero-extended to 32 bits
+DATA_W        32            1 to 32; as ADDR_W
+CTRL_W        5             5 only: the control-value layout is fixed
+IR_W          4             4 only: the opcodes are fixed
+IDCODE_VALUE  32'h2A3B4C5D  any value with bit 0 set (IEEE 1149.1 requires it)
+============= ============= ===========================================================
+
+Top-level ports
+===============
+
+All system-domain inputs are sampled and all system-domain outputs are launched by
+``clk_i``. Every output is the output of a flop, except ``spi_miso_o`` and
+``spi_miso_oe_o`` (see `SPI slave`_).
+
+================== ===== ============ ==========================================================
+port               dir   width        meaning
+================== ===== ============ ==========================================================
+clk_i              in    1            system clock, 500 MHz
+rst_ni             in    1            system reset, active low, asynchronous
+tck_i              in    1            JTAG test clock, up to 50 MHz, may stop
+tms_i              in    1            JTAG mode select, sampled on rising TCK
+tdi_i              in    1            JTAG data in, sampled on rising TCK
+trst_ni            in    1            JTAG reset, active low, asynchronous
+tdo_o              out   1            JTAG data out, changes on falling TCK
+tdo_oe_o           out   1            1 in Shift-IR and Shift-DR (pad output enable)
+spi_sclk_i         in    1            SPI clock, mode 0, up to 25 MHz, stops between frames
+spi_cs_ni          in    1            SPI chip select, active low
+spi_mosi_i         in    1            SPI data in, sampled on rising SCLK
+spi_miso_o         out   1            SPI data out, changes on falling SCLK and at CS_n fall
+spi_miso_oe_o      out   1            1 while CS_n is low
+bus_valid_i        in    1            a bus cycle is present this clock
+bus_addr_i         in    ADDR_W       bus address A
+bus_data_i         in    DATA_W       bus data D
+bus_ctrl_i         in    CTRL_W       bus control C: [0] nRW, [2:1] MAS, [3] nOPC, [4] nTRANS
+bus_extern_i       in    NUM_WP       EXTERN pin n gates watchpoint n
+break_o            out   1            halt the sequencer (1 while halted)
+freeze_o           out   1            freeze the snapshot buffer
+dbgack_o           out   1            debug acknowledge: halted OR control DBGACK bit
+intdis_o           out   1            interrupt disable: control INTDIS bit OR halted
+monitor_irq_o      out   1            monitor-mode event pending
+mbox_h2c_data_o    out   32           host-to-chip mailbox word
+mbox_h2c_valid_o   out   1            host-to-chip word waiting
+mbox_h2c_ready_i   in    1            chip takes the word on a clock with valid and ready
+mbox_c2h_data_i    in    32           chip-to-host word
+mbox_c2h_valid_i   in    1            chip offers a word
+mbox_c2h_ready_o   out   1            mailbox can take a chip word
+================== ===== ============ ==========================================================
+
+Clocks and resets
+=================
+
+Three clocks, mutually asynchronous: ``clk_i`` (2000 ps), ``tck_i`` (20000 ps) and
+``spi_sclk_i`` (40000 ps). TCK and SCLK run only while their host has something
+to send.
+
+================ =========================== ========================================================
+domain           reset                       why it is safe
+================ =========================== ========================================================
+system           ``rst_ni`` through a reset  asynchronous assert, release on ``clk_i`` through two
+                 synchronizer                flops; every system flop that holds control or a
+                                             software-visible value is reset. Watchpoints come out
+                                             disabled.
+TCK, TAP         ``trst_ni`` directly        resets the TAP to Test-Logic-Reset, the IR to IDCODE,
+                                             the select register, the shift counter and the access
+                                             window. TRST_n release is slow against TCK by IEEE
+                                             1149.1 use (TMS high at release holds the TAP in
+                                             Test-Logic-Reset), so no release synchronizer is used.
+TCK, channel     ``rst_ni`` through a reset  the TCK half of the request channel (req, ack
+                 synchronizer on ``tck_i``   synchronizer, pending events) resets with the system
+                                             half, so both halves always restart together. TRST_n
+                                             never touches it: a request already launched completes
+                                             once, and its payload is never reset.
+SCLK             ``spi_frame_rst_n`` from    the frame state (bit counter, MISO bit index) is
+                 the system domain           cleared by a system flop, asserted during system reset
+                                             and for one system clock after each frame is
+                                             committed. It is released while CS_n is high, when
+                                             SCLK is idle (mode 0), so no recovery path is live.
+================ =========================== ========================================================
+
+A frame started before system reset is released meets a frame state that was
+held clear; its bit count is short, and it is dropped with a frame error, unless
+all 40 bits arrived after the release, in which case it is a complete frame.
+
+JTAG side
+=========
+
+TAP controller
+--------------
+
+The sixteen-state IEEE 1149.1 controller, state register on rising ``tck_i``,
+reset to Test-Logic-Reset by ``trst_ni``. Five TCK rising edges with TMS high
+reach Test-Logic-Reset from any state. State codes (``IW_TAP_*``):
+
+============== ==== ============== ==== ============== ==== ============== ====
+state          code state          code state          code state          code
+============== ==== ============== ==== ============== ==== ============== ====
+Exit2-DR       0    Update-DR      5    Exit2-IR       8    Run-Test/Idle  C
+Exit1-DR       1    Capture-DR     6    Exit1-IR       9    Update-IR      D
+Shift-DR       2    Select-DR      7    Shift-IR       A    Capture-IR     E
+Pause-DR       3    Select-IR      4    Pause-IR       B    Test-Logic-Rst F
+============== ==== ============== ==== ============== ==== ============== ====
+
+Instructions
+------------
+
+IR is 4 bits, shifted LSB first. Capture-IR loads 0b0001. The IR updates on the
+falling TCK edge in Update-IR and is set to IDCODE on the falling edge in
+Test-Logic-Reset (and asynchronously by TRST_n).
+
+========== ======== ===================================================================
+opcode     name     register between TDI and TDO
+========== ======== ===================================================================
+0b0010     SCAN_N   scan-chain select register, 4 bits
+0b1100     INTEST   the chain named by the select register
+0b1110     IDCODE   32-bit identification register, captures IDCODE_VALUE
+0b1111     BYPASS   1-bit bypass register, captures 0
+any other  BYPASS   1-bit bypass register, captures 0
+========== ======== ===================================================================
+
+There is no boundary-scan register in this release.
+
+Data registers and their lengths
+--------------------------------
+
+Every DR shifts on rising TCK in Shift-DR, TDI entering the MSB, bit 0 leaving
+first. A counter reset in Capture-DR counts rising edges in Shift-DR and saturates
+at 63; it decides whether an Update-DR is honoured.
+
+============== ====== ======================== =================================================
+register       length capture                  Update-DR
+============== ====== ======================== =================================================
+select         4      0b1000                   count 4: load (falling edge); other count:
+                                               unchanged, JTAG length event
+debug chain    38     READY, address echo,     count 38: launch a request (falling edge, see
+(INTEST, sel 2)       read data                below); other count: dropped, JTAG length event
+one-bit chain  1      0                        none (INTEST with any other select value)
+IDCODE         32     IDCODE_VALUE             none
+BYPASS         1      0                        none
+============== ====== ======================== =================================================
+
+The select register resets to 0 (TRST_n or Test-Logic-Reset), so INTEST selects
+the one-bit chain until the select register is loaded with 2.
+
+TDO is the selected register's bit 0 (the IR's bit 0 in Shift-IR), retimed into a
+flop on falling TCK; ``tdo_oe_o`` is a falling-edge flop, 1 in Shift-IR and
+Shift-DR.
+
+Debug chain frame
+-----------------
+
+Bit 37 is the write bit, bits 36:32 the register address, bits 31:0 the data;
+data bit 0 is shifted first, the write bit last. The worked example of "JTAG
+Debugging Principles", section 2.6, writes the frame ``1, 00000, 0x0000003F``:
+bit 37 = 1, address 0, data 0x3F. A read is a frame with bit 37 = 0 and its data
+arrives in the next scan's capture.
+
+Capture-DR loads ``{READY, address echo[4:0], read data[31:0]}``:
+
+* READY = 1 when no request is in flight on the channel, or when its ack has been
+  seen in the TCK domain. Bits 36:0 are then the last JTAG access's address and
+  read data (0 after a write; 0 before any access).
+* READY = 0 while a request is in flight and its ack has not been seen; bits 36:0
+  read 0. The Update-DR of a scan that captured READY=0 is never executed: it sets
+  the JTAG overrun flag. A debugger repeats the same scan until it captures
+  READY=1.
+
+At the rated clocks (system clock 10 times TCK) a request completes in under 5
+system clocks, so a debugger that passes through Run-Test/Idle for one TCK between
+scans (OpenOCD's default) always captures READY=1. Going from Update-DR straight
+to Select-DR-Scan leaves too few TCK edges for the ack synchronizer and captures
+READY=0.
+
+Access window
+-------------
+
+A TCK flop ``tr_window`` is set on the rising edge that leaves Capture-DR of the
+debug chain and cleared on the rising edge that leaves Update-DR (or by
+Test-Logic-Reset). Together with the system side's pending request it forms the
+JTAG access window that refuses colliding SPI frames.
+
+SPI slave
+=========
+
+Mode 0 (CPOL 0, CPHA 0), slave, MSB first, 40-bit frame:
+
+======= ====== ==================================================
+bits    width  field
+======= ====== ==================================================
+39:38   2      leading bits, must be 0
+37      1      write
+36:32   5      address
+31:0    32     data
+======= ====== ==================================================
+
+MOSI is sampled on rising SCLK. A bit counter (cleared by the frame reset)
+counts rising edges and saturates at 41. At the CS_n rise the frame is valid when
+the count is exactly 40 and both leading bits are 0; any other frame is dropped
+with a frame error.
+
+MISO carries, during a frame, the response of the previous frame, MSB first:
+
+======= ====== ======================================================================
+bits    width  field
+======= ====== ======================================================================
+39      1      BUSY: the previous frame was refused because it overlapped a JTAG access
+38      1      ERROR: the previous frame was dropped (bad length or a leading 1)
+37      1      DONE: the previous frame was executed
+36:32   5      address echo of the previous frame (0 unless DONE)
+31:0    32     read data of the previous frame (0 after a write, or unless DONE)
+======= ====== ======================================================================
+
+The first response after reset is all zero. ``spi_miso_o`` = response bit
+(39 - index), where the index counts falling SCLK edges since the frame reset; it
+is 0 once the index reaches 40. MISO's first bit is due at the CS_n fall, before
+any SCLK edge, so it can't come from an SCLK flop: it is a 40-to-1 mux of the
+response register (system flops, static for the whole frame) selected by the
+falling-edge index flop. The select changes only just after a falling edge, so
+MISO settles a mux delay after the falling edge and is stable for the half period
+before the master's rising sampling edge. ``spi_miso_oe_o`` is ``!spi_cs_ni``,
+for the same reason.
+
+Minimum CS_n high time
+----------------------
+
+``t_CSH(min)`` = **6 system clocks** (12 ns at 500 MHz). In that time the system
+side synchronizes the CS_n rise (at most 3 edges), commits the frame and writes
+the response (edge 4 at the latest), then pulses the frame reset for one clock
+(edge 5). A master that raises CS_n for less may have the next frame cut by the
+frame reset; it is then dropped with a frame error.
+
+Register map
+============
+
+Addresses are 5 bits. Reserved addresses and reserved bits read 0 and ignore
+writes. Reads of read-only registers have no side effects, except the mailbox data
+register, which pops. W1C: writing 1 clears the bit, writing 0 leaves it; an event
+on the same edge wins over the clear.
+
+============ ======================= ==========================================
+address      register                access
+============ ======================= ==========================================
+0x00         debug control           RW
+0x01         debug status            RO, bits 7:4 W1C
+0x02         halt cause              W1C
+0x03         hit capture control     RO
+0x04         mailbox control         RO, bits 3:2 W1C
+0x05         mailbox data            write pushes host-to-chip, read pops
+                                     chip-to-host
+0x06         hit capture address     RO
+0x07         hit capture data        RO
+0x08+8n ..   watchpoint n registers  RW, n < NUM_WP (see below)
+0x0D+8n
+0x1F         identification          RO
+others       reserved                read 0
+============ ======================= ==========================================
+
+0x00 debug control (reset 0):
+
+===== ========= =========================================================
+bit   name      meaning
+===== ========= =========================================================
+0     DBGACK    drives ``dbgack_o`` (ORed with halted)
+1     DBGRQ     debug request: halts with cause REQ while 1
+2     INTDIS    drives ``intdis_o`` (ORed with halted)
+3     SBZ       should be zero: always reads 0, writes ignored
+4     MON_EN    monitor mode: hits raise events instead of halting
+5     DISABLE   blocks every watchpoint hit
+===== ========= =========================================================
+
+The worked example writes 0x3F and reads back 0x37.
+
+0x01 debug status (reset 0):
+
+===== ============== ================================================================
+bit   name           meaning
+===== ============== ================================================================
+0     DBGACK         ``dbgack_o`` as it stands
+1     DBGRQ          control DBGRQ bit
+2     IFEN           interrupts enabled: NOT ``intdis_o``
+3     HALTED         some halt-cause bit (WPn or REQ) is set; equals ``break_o``
+4     JTAG_LEN       sticky: a debug-chain or select Update-DR after a wrong count
+5     JTAG_OVERRUN   sticky: a 38-bit scan not executed because a request was in flight
+6     SPI_FRAME      sticky: an SPI frame dropped (length or leading bit)
+7     SPI_BUSY       sticky: an SPI frame refused for overlapping a JTAG access
+===== ============== ================================================================
+
+0x02 halt cause (reset 0, W1C): bits 2:0 WP0..WP2 (halted by that watchpoint),
+bit 3 REQ (halted by DBGRQ; it stays set while DBGRQ is 1), bits 10:8 MON0..MON2
+(monitor events). Bits of watchpoints at or above NUM_WP read 0.
+
+0x03 hit capture control (reset 0): bits 4:0 bus control C of the captured cycle,
+bits 10:8 its EXTERN pins, bits 18:16 the watchpoints that hit, bit 31 VALID.
+
+0x04 mailbox control (reset 0): bit 0 H2C_FULL (a host word waits for the chip),
+bit 1 C2H_FULL (a chip word waits for the host), bit 2 H2C_OVERFLOW (sticky, W1C:
+a host write found H2C_FULL), bit 3 C2H_EMPTY_READ (sticky, W1C: a host read found
+C2H_FULL clear).
+
+0x05 mailbox data: a write stores the word and sets H2C_FULL, or is dropped with
+H2C_OVERFLOW if H2C_FULL is already set. A read returns the chip word and clears
+C2H_FULL, or returns 0 with C2H_EMPTY_READ if C2H_FULL is clear.
+
+0x06, 0x07 hit capture address and data (reset 0), zero-extended.
+
+0x1F identification: bits 7:0 version 0x01, bits 11:8 NUM_WP.
+
+Watchpoint registers, at 0x08 + 8n + index (all reset 0):
+
+===== ==================== ========================================================
+index register             bits
+===== ==================== ========================================================
+0     address value        ADDR_W - 1 : 0
+1     address mask         ADDR_W - 1 : 0 (1 = ignore the bit)
+2     data value           DATA_W - 1 : 0
+3     data mask            DATA_W - 1 : 0 (1 = ignore the bit)
+4     control value        8 ENABLE, 7 RANGE (reads 0), 6 CHAIN (reads 0), 5 EXTERN,
+                           4 nTRANS, 3 nOPC, 2:1 MAS, 0 nRW
+5     control mask         7 RANGE (reads 0), 6 CHAIN (reads 0), 5 EXTERN, 4 nTRANS,
+                           3 nOPC, 2:1 MAS, 0 nRW (1 = ignore the bit)
+6, 7  reserved             read 0
+===== ==================== ========================================================
+
+Watchpoint rule
+===============
+
+A bit matches when it equals the value bit or its mask bit is 1. "JTAG Debugging
+Principles", section 2.6, prints the operator as XOR, but its own recipe (address
+mask 0 to hit one address, data mask all ones to ignore data) needs this equality
+reading. Watchpoint n hits the cycle sampled at edge N when all of these hold
+after edge N:
+
+* control value ENABLE = 1, and debug control DISABLE = 0;
+* the sampled ``bus_valid`` is 1;
+* every bit of A matches address value/mask, every bit of D matches data
+  value/mask, and every bit of ``{EXTERN pin n, C[4:0]}`` matches control value
+  and mask bits 5:0.
+
+RANGE and CHAIN are not in this release: they read 0 and never affect a hit.
+
+Example, stop on a write to one bank address with nOPC = 1: address value = the
+address, address mask = 0, data mask = 0xFFFFFFFF, control value = 0x109
+(ENABLE, nOPC, nRW), control mask = 0x36 (ignore EXTERN, nTRANS and MAS).
+
+System pipeline and break latency
+=================================
+
+::
+
+   edge N                                 edge N+1
+     | bus_sample: valid, A, D, C, EXTERN   | halt_ctrl: cause, break_o, freeze_o,
+     | registered (stage s1)                | dbgack_o, intdis_o, monitor_irq_o;
+     |                                      | dbg_regs: hit capture
+     +-> wp_unit compare x NUM_WP -> hit --+
+
+The cycle on the bus before edge N is sampled at N; the watchpoints compare it
+against their registers as they stand after N; ``break_o`` rises at N+1. One
+compare stage, no pipelining of the hit path: break latency is exactly 1 clock
+after the sampling edge.
+
+Writes that land at edge N are seen by the compare of the cycle sampled at N; a
+write landing at N+1 is not. Every register's bits change on one edge, so a
+compare sees each register wholly old or wholly new. To change several registers
+of one watchpoint without a mixed compare, clear ENABLE (or set DISABLE) first.
+
+Halt protocol
+=============
+
+``halted`` = any of cause WPn or REQ is set. All outputs below are flops loaded
+from next-state values, so they change on the same edge as the cause bits.
+
+* **Hit, halt mode** (MON_EN = 0, not halted): cause WPn is set for every
+  watchpoint that hit; ``break_o`` and ``freeze_o`` rise at N+1.
+* **Hit, monitor mode** (MON_EN = 1, not halted): MONn is set for every
+  watchpoint that hit; ``freeze_o`` and ``monitor_irq_o`` rise at N+1; no halt.
+  Clearing the MON bits releases ``freeze_o`` and ``monitor_irq_o``.
+* **While halted** every hit is ignored: the sequencer is stalled and its bus
+  holds no new cycle. A hit in the cycle after a halting one is therefore not
+  recorded.
+* **Debug request**: REQ is set on the same edge as the control write that sets
+  DBGRQ lands (in either mode), so DBGACK follows DBGRQ within the crossing
+  budget. REQ stays set while DBGRQ is 1.
+* **Resume**: write DBGRQ = 0, then write ones to the cause bits.
+  ``break_o`` falls on the edge the last cause bit clears.
+* ``dbgack_o`` = halted OR DBGACK; ``intdis_o`` = INTDIS OR halted;
+  ``freeze_o`` = halted OR any MON bit; ``monitor_irq_o`` = any MON bit;
+  ``break_o`` = halted.
+* **Hit capture**: the first event (a hit recorded as WPn or MONn) that finds
+  capture VALID = 0 loads the sampled A, D, C, EXTERN pins and the hitting
+  watchpoints, and sets VALID. The capture is held until every cause and MON bit
+  is clear; VALID then clears on that edge. A DBGRQ halt captures nothing.
+
+Crossings
+=========
+
+Budget: a write reaches the comparators within **4 system clocks**, counted from
+the TCK falling edge in Update-DR (JTAG) or the CS_n rising edge (SPI) to the
+system edge after which the new value is in the register; edge 1 is the first
+system edge after that event. DBGRQ to DBGACK has the same budget.
+
+============================ ============== =============== ===============================
+path                         kind           from            to
+============================ ============== =============== ===============================
+req                          2-flop sync    TCK (falling)   system
+payload (41 bits)            quasi-static   TCK (falling)   system, read while req is high
+ack                          2-flop sync    system          TCK (rising)
+JTAG response (37 bits)      quasi-static   system          TCK, read at Capture-DR, READY=1
+access window                2-flop sync    TCK (rising)    system
+CS_n                         2-flop sync    pin             system
+SPI frame, count             quasi-static   SCLK            system, read at the CS_n rise
+SPI response (40 bits)       quasi-static   system          MISO, static while CS_n is low
+SPI frame reset              async reset    system          SCLK flops, released, CS_n high
+============================ ============== =============== ===============================
+
+Only the synchronizer wrappers (``iw_sync``, ``iw_rst_sync``) hold synchronizer
+flops. The SDC puts the three clocks in asynchronous groups and bounds every
+payload and quasi-static path with ``set_max_delay -datapath_only`` of one system
+period. In simulation, the plusarg ``+iw_sync_jitter`` makes ``iw_sync`` add a
+random extra cycle to each bit on each change, so that a multi-bit value crossing
+through independent synchronizers would tear in the tests.
+
+JTAG request channel
+--------------------
+
+Four-phase handshake between ``iw_jchan_tck`` and ``iw_jchan_sys``::
+
+   TCK   Update-DR fall: payload <= {ovr, len, access, record}; req <= 1
+   sys   req_sync & !ack  -> perform the access on this edge, write response, ack <= 1
+   TCK   ack_sync         -> req <= 0 (falling edge)
+   sys   !req_sync & ack  -> ack <= 0
+   TCK   in flight = req | ack_sync; a new request waits until both are 0
+
+Timing: req rises at the Update-DR fall; the first synchronizer flop samples it at
+edge 1 (or, if that edge is missed, at 2), the second at 2 (or 3), and the access
+happens at edge 3 (or 4) directly from the synchronizer output, with no further
+stage. The payload was written with req and is not written again until the
+handshake has returned to idle, so it is never torn.
+
+Payload: bits 37:0 the record, bit 38 ACCESS (perform the access), bit 39 LEN
+(a JTAG length event), bit 40 OVERRUN (a JTAG overrun event). Error events that
+occur while the channel is busy are held as pending bits in the TCK domain and
+ride on the next request; if none follows, the TCK side launches an event-only
+request (ACCESS = 0) on the first falling TCK edge with the channel free. No event
+is lost; an event may reach the status register late if TCK stops.
+
+The system side writes the JTAG response ``{address, read data}`` on the access
+edge (read data 0 after a write), and not for event-only requests.
+
+With the system clock slower than TCK, requests take longer than a scan; the
+Capture-DR READY bit tells the debugger, which repeats the scan.
+
+SPI commit
+----------
+
+The system side synchronizes CS_n (reset value 1). On the edge after the
+synchronized CS_n is first seen high, it reads the frame and count from the SCLK
+flops, which can't change while CS_n is high, and either performs the access
+(valid frame, not refused), or drops the frame. On that edge it writes the
+response register; on the next it holds the frame reset for one clock. A valid
+write lands at edge 3 or 4 after the CS_n rise.
+
+Host arbitration
+----------------
+
+One register access per clock. A JTAG access always proceeds. The JTAG access
+window, as seen in the system domain, is the synchronized ``tr_window`` OR a
+request that has reached the system side and not yet been acked. An SPI frame
+whose CS_n-low period (as synchronized) overlapped that window, or whose commit
+falls in it, is refused: no access, BUSY in the next response, SPI_BUSY flag.
+
+Bad input
+=========
+
+============================================================ =============================================
+input                                                        result
+============================================================ =============================================
+debug-chain Update-DR after a count other than 38            no access; JTAG_LEN
+select Update-DR after a count other than 4                  select unchanged; JTAG_LEN
+38-bit scan whose capture showed READY=0, or whose Update-DR no access; JTAG_OVERRUN
+finds a request in flight
+unimplemented chain number                                   one-bit chain, captures 0
+unassigned opcode                                            BYPASS
+reserved address                                             reads 0; write ignored
+SPI frame cut short by CS_n, longer than 40 bits, or with a  dropped; ERROR in the next response;
+leading 1                                                    SPI_FRAME
+SPI frame overlapping a JTAG access window                   refused; BUSY in the next response; SPI_BUSY
+mailbox write while H2C_FULL                                 dropped; H2C_OVERFLOW
+mailbox read while C2H_FULL is clear                         reads 0; C2H_EMPTY_READ
+TMS high for five TCK edges, any state                       Test-Logic-Reset
+TRST_n low mid-shift                                         Test-Logic-Reset; frame abandoned; no access
+rst_ni low in operation                                      system side and both channel halves reset; a
+                                                             request in flight is dropped, never repeated
+CS_n high shorter than 6 system clocks                       the next frame may be dropped (SPI_FRAME)
+============================================================ =============================================
+
+Units and their interfaces
+==========================
+
+Module names carry the prefix ``iw_``; signal names carry the unit's prefix
+(``tf_`` tap_fsm, ``tr_`` tap_regs, ``jc_`` channel, ``js_`` jchan_sys, ``ss_``
+spi_shift, ``sp_`` spi_port, ``ha_`` host_arb, ``dr_`` dbg_regs, ``wp_`` wp_unit,
+``bs_`` bus_sample, ``hc_`` halt_ctrl, ``mb_`` mailbox). Suffix ``_q`` marks a
+flop, ``_d`` its next value, ``_s1`` the bus sample stage. Every unit includes
+``imp_watch_defs.vh`` and resets with an active-low asynchronous reset.
+
+iw_sync #(WIDTH = 1, RESET_VALUE = 0)
+   ``clk_i``, ``rst_ni``, ``sync_d_i[WIDTH-1:0]``, ``sync_q_o[WIDTH-1:0]``.
+   Two flops per bit, reset to RESET_VALUE. Plusarg ``+iw_sync_jitter`` in
+   simulation: per bit, a random extra cycle on each change.
+
+iw_rst_sync
+   ``clk_i``, ``rst_ni``, ``rst_no``. Asynchronous assert, release after two
+   ``clk_i`` rising edges.
+
+iw_tap_fsm
+   in: ``tck_i``, ``trst_ni``, ``tms_i``. out: Moore decodes of the state flop
+   ``tf_state_q[3:0]``: ``tf_reset_o``, ``tf_capture_dr_o``,
+   ``tf_shift_dr_o``, ``tf_update_dr_o``, ``tf_capture_ir_o``, ``tf_shift_ir_o``,
+   ``tf_update_ir_o``.
+
+iw_tap_regs #(IDCODE_VALUE)
+   in: ``tck_i``, ``trst_ni``, ``tdi_i``, the seven decodes of iw_tap_fsm (same
+   names with ``_i``), ``jc_ready_i`` (READY as it stands), ``js_rsp_i[36:0]``
+   (JTAG response, system flops). out: ``tdo_o``, ``tdo_oe_o``,
+   ``tr_record_o[37:0]`` (debug chain shift register), ``tr_launch_o`` (in
+   Update-DR of the debug chain with count 38 and READY captured 1),
+   ``tr_overrun_o`` (in Update-DR of the debug chain with count 38 and READY
+   captured 0), ``tr_len_err_o`` (in Update-DR of the debug chain or the select
+   register with a wrong count), ``tr_window_o`` (flop). The three Update-DR
+   outputs are decodes of rising-edge flops, stable across the falling edge.
+
+iw_jchan_tck
+   in: ``tck_i``, ``rst_ni`` (raw system reset, synchronized inside on TCK),
+   ``tr_record_i[37:0]``, ``tr_launch_i``, ``tr_overrun_i``, ``tr_len_err_i``,
+   ``jc_ack_i`` (from the system flop, synchronized inside). out: ``jc_req_o``
+   (falling-edge flop), ``jc_payload_o[40:0]`` (falling-edge flops, no reset),
+   ``jc_ready_o`` (``!req | ack_sync``). A launch that finds the channel in
+   flight becomes a pending OVERRUN event.
+
+iw_jchan_sys
+   in: ``clk_i``, ``rst_ni``, ``jc_req_i``, ``jc_payload_i[40:0]``,
+   ``tr_window_i`` (both raw, synchronized inside), ``dr_rdata_i[31:0]``. out:
+   ``jc_ack_o`` (flop), ``js_rsp_o[36:0]`` (flop), ``js_acc_valid_o``,
+   ``js_acc_write_o``, ``js_acc_addr_o[4:0]``, ``js_acc_wdata_o[31:0]`` (the
+   access, valid for one clock), ``js_active_o`` (JTAG access window),
+   ``js_len_err_o``, ``js_overrun_o`` (one-clock event pulses).
+
+iw_spi_shift
+   in: ``spi_sclk_i``, ``spi_cs_ni``, ``spi_mosi_i``, ``spi_frame_rst_ni``
+   (from the system flop), ``sp_rsp_i[39:0]``. out: ``spi_miso_o``,
+   ``spi_miso_oe_o``, ``ss_frame_o[39:0]`` (shift register, no reset),
+   ``ss_count_o[5:0]`` (rising edges, saturating at 41).
+
+iw_spi_port
+   in: ``clk_i``, ``rst_ni``, ``spi_cs_ni`` (raw, synchronized inside),
+   ``ss_frame_i[39:0]``, ``ss_count_i[5:0]``, ``ha_spi_grant_i``,
+   ``ha_spi_refuse_i``, ``dr_rdata_i[31:0]``. out: ``spi_frame_rst_no`` (flop),
+   ``sp_rsp_o[39:0]`` (flop), ``sp_req_o`` (a valid frame is committed this
+   clock), ``sp_write_o``, ``sp_addr_o[4:0]``, ``sp_wdata_o[31:0]``,
+   ``sp_frame_active_o`` (synchronized CS_n low), ``sp_frame_err_o`` (pulse).
+
+iw_host_arb
+   in: ``clk_i``, ``rst_ni``, the ``js_acc_*`` access, ``js_active_i``,
+   ``sp_req_i``, ``sp_write_i``, ``sp_addr_i``, ``sp_wdata_i``,
+   ``sp_frame_active_i``. out: ``ha_acc_valid_o``, ``ha_acc_write_o``,
+   ``ha_acc_addr_o[4:0]``, ``ha_acc_wdata_o[31:0]``, ``ha_spi_grant_o``,
+   ``ha_spi_refuse_o`` (also the SPI_BUSY event). Combinational grant, one flop
+   of overlap memory.
+
+iw_dbg_regs #(NUM_WP, ADDR_W, DATA_W, CTRL_W)
+   in: ``clk_i``, ``rst_ni``, the ``ha_acc_*`` access; events ``js_len_err_i``,
+   ``js_overrun_i``, ``sp_frame_err_i``, ``ha_spi_refuse_i``; halt state
+   ``hc_wp_cause_i[NUM_WP-1:0]``, ``hc_req_cause_i``,
+   ``hc_mon_event_i[NUM_WP-1:0]``, ``hc_halted_i``, ``hc_dbgack_i``,
+   ``hc_intdis_i``, ``hc_capture_i`` (an event is recorded on this edge),
+   ``hc_release_i`` (no cause or MON bit after this edge),
+   ``hc_hit_i[NUM_WP-1:0]`` (the recorded hits); sampled bus ``bs_addr_s1_i``,
+   ``bs_data_s1_i``, ``bs_ctrl_s1_i``, ``bs_extern_s1_i``; watchpoint read data
+   ``wp_rdata_i[NUM_WP*32-1:0]``; mailbox state ``mb_h2c_full_i``,
+   ``mb_c2h_full_i``, ``mb_h2c_overflow_i``, ``mb_c2h_empty_read_i``,
+   ``mb_c2h_data_i[31:0]``. out: ``dr_rdata_o[31:0]`` (combinational read of
+   the addressed register), ``dr_ctrl_q_o[5:0]``, ``dr_ctrl_d_o[5:0]``,
+   ``dr_wp_cause_clr_o[NUM_WP-1:0]``, ``dr_req_cause_clr_o``,
+   ``dr_mon_clr_o[NUM_WP-1:0]`` (W1C strobes), ``dr_wp_wr_en_o[NUM_WP-1:0]``,
+   ``dr_wp_sel_o[2:0]``, ``dr_wp_wdata_o[31:0]``, ``dr_mb_push_o``,
+   ``dr_mb_pop_o``, ``dr_mb_wdata_o[31:0]``, ``dr_mb_flag_clr_o[1:0]`` (bit 0
+   H2C_OVERFLOW, bit 1 C2H_EMPTY_READ).
+
+iw_wp_unit #(ADDR_W, DATA_W, CTRL_W)
+   in: ``clk_i``, ``rst_ni``, ``dr_wp_wr_en_i``, ``dr_wp_sel_i[2:0]``,
+   ``dr_wp_wdata_i[31:0]``, ``dr_disable_i``, ``bs_valid_s1_i``,
+   ``bs_addr_s1_i``, ``bs_data_s1_i``, ``bs_ctrl_s1_i``, ``bs_extern_s1_i``
+   (this watchpoint's pin). out: ``wp_rdata_o[31:0]`` (register ``dr_wp_sel_i``,
+   zero-extended), ``wp_hit_s1_o`` (combinational).
+
+iw_bus_sample #(NUM_WP, ADDR_W, DATA_W, CTRL_W)
+   in: ``clk_i``, ``rst_ni``, ``bus_valid_i``, ``bus_addr_i``, ``bus_data_i``,
+   ``bus_ctrl_i``, ``bus_extern_i``. out: ``bs_valid_s1_o`` (reset 0),
+   ``bs_addr_s1_o``, ``bs_data_s1_o``, ``bs_ctrl_s1_o``, ``bs_extern_s1_o``
+   (data flops, no reset: they matter only with valid).
+
+iw_halt_ctrl #(NUM_WP)
+   in: ``clk_i``, ``rst_ni``, ``wp_hit_s1_i[NUM_WP-1:0]``, ``dr_ctrl_q_i[5:0]``
+   (MON_EN), ``dr_ctrl_d_i[5:0]`` (DBGRQ, DBGACK, INTDIS as after this edge),
+   ``dr_wp_cause_clr_i``, ``dr_req_cause_clr_i``, ``dr_mon_clr_i``. out:
+   ``break_o``, ``freeze_o``, ``dbgack_o``, ``intdis_o``, ``monitor_irq_o``,
+   ``hc_wp_cause_o``, ``hc_req_cause_o``, ``hc_mon_event_o``, ``hc_halted_o``
+   (all flops), ``hc_capture_o``, ``hc_release_o``, ``hc_hit_o``
+   (combinational, for the capture).
+
+iw_mailbox
+   in: ``clk_i``, ``rst_ni``, ``dr_mb_push_i``, ``dr_mb_pop_i``,
+   ``dr_mb_wdata_i[31:0]``, ``dr_mb_flag_clr_i[1:0]``, ``mbox_h2c_ready_i``,
+   ``mbox_c2h_data_i[31:0]``, ``mbox_c2h_valid_i``. out: ``mbox_h2c_data_o``,
+   ``mbox_h2c_valid_o``, ``mbox_c2h_ready_o`` (flops), ``mb_h2c_full_o``,
+   ``mb_c2h_full_o``, ``mb_h2c_overflow_o``, ``mb_c2h_empty_read_o``,
+   ``mb_c2h_data_o[31:0]`` (0 while C2H_FULL is clear). A host write is taken
+   only when H2C_FULL is clear before the edge; the chip takes the word on an
+   edge with valid and ready; a chip word is taken on an edge with
+   ``mbox_c2h_valid_i`` and ``mbox_c2h_ready_o``; ``mbox_c2h_ready_o`` is
+   NOT C2H_FULL as after the edge.
+
+Verification plan
+=================
+
+C++ testbenches on Verilator 5.052, random initial state
+(``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``), bound
+SystemVerilog checkers on (``--assert``), a picosecond scheduler for the three
+clocks with a random phase per seed, and a cycle watchdog in every test. Seeds and
+run arguments are in ``tests/cases``. Expected values come from a C++ reference
+model of the register file, the watchpoint rule and the halt protocol, written
+from this specification.
+
+============================== ==================================================================
+cover point                    reached when
+============================== ==================================================================
+tap_every_arc                  every one of the 32 TAP state transitions taken
+tap_tms_reset_from_each        five TMS-high edges from each of the 16 states
+trst_mid_shift                 TRST_n asserted in Shift-IR and Shift-DR of each register
+opcode_all_16                  every 4-bit opcode loaded and its register length checked
+dbg_count_{0,1,37,38,39,64}    debug-chain Update-DR after each count
+sel_count_{3,4,5}              select Update-DR after each count
+capture_ready_{0,1}            debug-chain capture with READY 0 and 1
+spi_len_{0,1,38,39,40,41}      SPI frame of each length
+spi_lead_one                   SPI frame with a leading 1
+spi_csh_min                    CS_n high for exactly 6 system clocks
+spi_busy                       SPI frame refused by a JTAG access window
+write_hit_same_edge            a watchpoint write lands on the edge that samples a matching cycle
+mix_would_hit                  a rewrite whose old/new bit mix would hit, bus running
+break_latency_1                every halt with break_o one clock after the sampling edge
+landing_le_4                   every write landing within 4 clocks (worst printed)
+dbgrq_ack_le_4                 DBGRQ to DBGACK within 4 clocks
+monitor_event                  a monitor-mode hit, freeze and IRQ, and their release
+capture_held                   a second event while the capture is held
+mbox_{overflow,empty_read}     each mailbox flag
+rst_mid_traffic                rst_ni asserted with JTAG and SPI requests in flight
+clock_ratio_{10,1,0.25}        system clock 10x, 1x and 0.25x TCK
+============================== ==================================================================
