@@ -39,20 +39,25 @@ test:
 	@$(MAKE) -k -j$(JOBS) $(TEST_BINS) || true
 	@scripts/run-cases $(BUILD) $(TESTS)
 
+# Verilator -Wall and slang (Verilog-2005 for the RTL, SystemVerilog with the bound
+# checkers) for every legal NUM_WP; any warning fails. Then Verible's format check.
 lint:
-	@mkdir -p $(BUILD)/lint
 	@for n in 1 2 3; do \
-	  echo "verilator -Wall NUM_WP=$$n"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl -GNUM_WP=$$n --top-module imp_watch $(RTL_FILES) || exit 1; \
-	  echo "slang NUM_WP=$$n"; \
-	  $(SLANG) -q -Irtl -GNUM_WP=$$n --top imp_watch $(RTL_FILES) $(CHK_FILES) || exit 1; \
+	  echo "lint: verilator -Wall NUM_WP=$$n"; \
+	  $(VERILATOR) --lint-only -Wall -f rtl/imp_watch.f -GNUM_WP=$$n --top-module imp_watch || exit 1; \
+	  echo "lint: slang RTL NUM_WP=$$n"; \
+	  $(SLANG) -q --std 1364-2005 -Wextra -Werror -f rtl/imp_watch.f -G NUM_WP=$$n --top imp_watch || exit 1; \
+	  echo "lint: slang RTL and checkers NUM_WP=$$n"; \
+	  $(SLANG) -q -Wextra -Werror -f rtl/imp_watch.f -G NUM_WP=$$n --top imp_watch $(CHK_FILES) || exit 1; \
 	done
-	@echo "verible format check"
+	@echo "lint: verible format check"
 	@verible-verilog-format --flagfile .verible-format.flags --verify $(FMT_FILES)
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
+	@rm -f $(BUILD)/elab/*.rpt
+	@ELAB_BUILD=$(BUILD)/elab TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl || \
+	  { tail -20 $(BUILD)/elab/yosys.log; exit 1; }
 	@scripts/check-elab $(BUILD)/elab
 
 clean:
