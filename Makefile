@@ -11,7 +11,7 @@ CHK_FILES := $(shell sed -n 's/^\(verif\/.*\.sv\)$$/\1/p' verif/checkers.f)
 FMT_FILES := $(RTL_FILES) $(CHK_FILES) $(wildcard tests/*/*/*.sv)
 
 # Testbench build: random initial state, assertions on, no host-specific tuning.
-TB_VFLAGS := --cc --exe --build --assert --timing-off -Wno-fatal --x-assign unique \
+TB_VFLAGS := --cc --exe --build --assert --no-timing -Wno-fatal --x-assign unique \
              --x-initial unique -Irtl -Wno-lint -Wno-style -Wno-UNOPTFLAT --Mdir
 TB_CFLAGS := -O1 -std=c++17 -I$(CURDIR)/tests/common
 
