@@ -41,17 +41,23 @@ test:
 
 # Verilator -Wall and slang (Verilog-2005 for the RTL, SystemVerilog with the bound
 # checkers) for every legal NUM_WP; any warning fails. Then Verible's format check.
+# Waiver: slang's useless-cast is off because a cast of an ADDR_W- or DATA_W-wide value
+# to 32 bits is useless only at the default widths and needed at every other width.
+SLANG_WARN := -Wextra -Wno-useless-cast -Werror
 lint:
 	@for n in 1 2 3; do \
 	  echo "lint: verilator -Wall NUM_WP=$$n"; \
-	  $(VERILATOR) --lint-only -Wall -f rtl/imp_watch.f -GNUM_WP=$$n --top-module imp_watch || exit 1; \
+	  $(VERILATOR) --lint-only --quiet -Wall -f rtl/imp_watch.f -GNUM_WP=$$n --top-module imp_watch || exit 1; \
 	  echo "lint: slang RTL NUM_WP=$$n"; \
-	  $(SLANG) -q --std 1364-2005 -Wextra -Werror -f rtl/imp_watch.f -G NUM_WP=$$n --top imp_watch || exit 1; \
+	  $(SLANG) -q --std 1364-2005 $(SLANG_WARN) -f rtl/imp_watch.f -G NUM_WP=$$n --top imp_watch || exit 1; \
 	  echo "lint: slang RTL and checkers NUM_WP=$$n"; \
-	  $(SLANG) -q -Wextra -Werror -f rtl/imp_watch.f -G NUM_WP=$$n --top imp_watch $(CHK_FILES) || exit 1; \
+	  $(SLANG) -q $(SLANG_WARN) -f rtl/imp_watch.f -G NUM_WP=$$n --top imp_watch $(CHK_FILES) || exit 1; \
 	done
 	@echo "lint: verible format check"
-	@verible-verilog-format --flagfile .verible-format.flags --verify $(FMT_FILES)
+	@status=0; for f in $(FMT_FILES); do \
+	  verible-verilog-format --flagfile .verible-format.flags --verify $$f > /dev/null 2>&1 || \
+	    { echo "lint: $$f needs verible-verilog-format"; status=1; }; \
+	done; exit $$status
 
 elab:
 	@mkdir -p $(BUILD)/elab

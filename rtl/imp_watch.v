@@ -2,12 +2,12 @@
 // bus watchpoints that halt the sequencer one clock after the matching cycle.
 // Wiring only; every unit and crossing is described in doc/spec.rst.
 module imp_watch #(
-    parameter integer      NUM_WP       = 2,
-    parameter integer      ADDR_W       = 32,
-    parameter integer      DATA_W       = 32,
-    parameter integer      CTRL_W       = 5,
-    parameter integer      IR_W         = 4,
-    parameter [31:0]       IDCODE_VALUE = 32'h2A3B4C5D
+    parameter integer        NUM_WP       = 2,
+    parameter integer        ADDR_W       = 32,
+    parameter integer        DATA_W       = 32,
+    parameter integer        CTRL_W       = 5,
+    parameter integer        IR_W         = 4,
+    parameter         [31:0] IDCODE_VALUE = 32'h2A3B4C5D
 ) (
     input  wire              clk_i,
     input  wire              rst_ni,
@@ -37,10 +37,10 @@ module imp_watch #(
     output wire              intdis_o,
     output wire              monitor_irq_o,
     // Mailbox, chip side
-    output wire [31:0]       mbox_h2c_data_o,
+    output wire [      31:0] mbox_h2c_data_o,
     output wire              mbox_h2c_valid_o,
     input  wire              mbox_h2c_ready_i,
-    input  wire [31:0]       mbox_c2h_data_i,
+    input  wire [      31:0] mbox_c2h_data_i,
     input  wire              mbox_c2h_valid_i,
     output wire              mbox_c2h_ready_o
 );
@@ -56,97 +56,97 @@ module imp_watch #(
   endgenerate
 
   // System reset, released on clk_i.
-  wire                     sys_rst_n;
+  wire                      sys_rst_n;
 
   // TAP controller decodes.
-  wire                     tf_reset;
-  wire                     tf_capture_dr;
-  wire                     tf_shift_dr;
-  wire                     tf_update_dr;
-  wire                     tf_capture_ir;
-  wire                     tf_shift_ir;
-  wire                     tf_update_ir;
+  wire                      tf_reset;
+  wire                      tf_capture_dr;
+  wire                      tf_shift_dr;
+  wire                      tf_update_dr;
+  wire                      tf_capture_ir;
+  wire                      tf_shift_ir;
+  wire                      tf_update_ir;
 
   // TAP registers to and from the request channel.
-  wire [IW_REC_W-1:0]      tr_record;
-  wire                     tr_launch;
-  wire                     tr_overrun;
-  wire                     tr_len_err;
-  wire                     tr_window;
-  wire                     jc_ready;
-  wire                     jc_req;
-  wire [IW_PAY_W-1:0]      jc_payload;
-  wire                     jc_ack;
-  wire [IW_RSP_W-1:0]      js_rsp;
+  wire [      IW_REC_W-1:0] tr_record;
+  wire                      tr_launch;
+  wire                      tr_overrun;
+  wire                      tr_len_err;
+  wire                      tr_window;
+  wire                      jc_ready;
+  wire                      jc_req;
+  wire [      IW_PAY_W-1:0] jc_payload;
+  wire                      jc_ack;
+  wire [      IW_RSP_W-1:0] js_rsp;
 
   // JTAG access, system side.
-  wire                     js_acc_valid;
-  wire                     js_acc_write;
-  wire [IW_ADDR_W-1:0]     js_acc_addr;
-  wire [31:0]              js_acc_wdata;
-  wire                     js_active;
-  wire                     js_len_err;
-  wire                     js_overrun;
+  wire                      js_acc_valid;
+  wire                      js_acc_write;
+  wire [     IW_ADDR_W-1:0] js_acc_addr;
+  wire [              31:0] js_acc_wdata;
+  wire                      js_active;
+  wire                      js_len_err;
+  wire                      js_overrun;
 
   // SPI.
-  wire                     spi_frame_rst_n;
+  wire                      spi_frame_rst_n;
   wire [IW_SPI_FRAME_W-1:0] ss_frame;
   wire [IW_SPI_COUNT_W-1:0] ss_count;
   wire [IW_SPI_FRAME_W-1:0] sp_rsp;
-  wire                     sp_req;
-  wire                     sp_write;
-  wire [IW_ADDR_W-1:0]     sp_addr;
-  wire [31:0]              sp_wdata;
-  wire                     sp_frame_active;
-  wire                     sp_frame_err;
+  wire                      sp_req;
+  wire                      sp_write;
+  wire [     IW_ADDR_W-1:0] sp_addr;
+  wire [              31:0] sp_wdata;
+  wire                      sp_frame_active;
+  wire                      sp_frame_err;
 
   // Arbitrated register access.
-  wire                     ha_acc_valid;
-  wire                     ha_acc_write;
-  wire [IW_ADDR_W-1:0]     ha_acc_addr;
-  wire [31:0]              ha_acc_wdata;
-  wire                     ha_spi_grant;
-  wire                     ha_spi_refuse;
-  wire [31:0]              dr_rdata;
+  wire                      ha_acc_valid;
+  wire                      ha_acc_write;
+  wire [     IW_ADDR_W-1:0] ha_acc_addr;
+  wire [              31:0] ha_acc_wdata;
+  wire                      ha_spi_grant;
+  wire                      ha_spi_refuse;
+  wire [              31:0] dr_rdata;
 
   // Register file to watchpoints, halt control and mailbox.
-  wire [IW_CTRL_W-1:0]     dr_ctrl_q;
-  wire [IW_CTRL_W-1:0]     dr_ctrl_d;
-  wire [NUM_WP-1:0]        dr_wp_cause_clr;
-  wire                     dr_req_cause_clr;
-  wire [NUM_WP-1:0]        dr_mon_clr;
-  wire [NUM_WP-1:0]        dr_wp_wr_en;
-  wire [IW_WP_SEL_W-1:0]   dr_wp_sel;
-  wire [31:0]              dr_wp_wdata;
-  wire                     dr_mb_push;
-  wire                     dr_mb_pop;
-  wire [31:0]              dr_mb_wdata;
-  wire [1:0]               dr_mb_flag_clr;
-  wire [NUM_WP*32-1:0]     wp_rdata;
+  wire [     IW_CTRL_W-1:0] dr_ctrl_q;
+  wire [     IW_CTRL_W-1:0] dr_ctrl_d;
+  wire [        NUM_WP-1:0] dr_wp_cause_clr;
+  wire                      dr_req_cause_clr;
+  wire [        NUM_WP-1:0] dr_mon_clr;
+  wire [        NUM_WP-1:0] dr_wp_wr_en;
+  wire [   IW_WP_SEL_W-1:0] dr_wp_sel;
+  wire [              31:0] dr_wp_wdata;
+  wire                      dr_mb_push;
+  wire                      dr_mb_pop;
+  wire [              31:0] dr_mb_wdata;
+  wire [               1:0] dr_mb_flag_clr;
+  wire [     NUM_WP*32-1:0] wp_rdata;
 
   // Bus sample stage and hits.
-  wire                     bs_valid_s1;
-  wire [ADDR_W-1:0]        bs_addr_s1;
-  wire [DATA_W-1:0]        bs_data_s1;
-  wire [CTRL_W-1:0]        bs_ctrl_s1;
-  wire [NUM_WP-1:0]        bs_extern_s1;
-  wire [NUM_WP-1:0]        wp_hit_s1;
+  wire                      bs_valid_s1;
+  wire [        ADDR_W-1:0] bs_addr_s1;
+  wire [        DATA_W-1:0] bs_data_s1;
+  wire [        CTRL_W-1:0] bs_ctrl_s1;
+  wire [        NUM_WP-1:0] bs_extern_s1;
+  wire [        NUM_WP-1:0] wp_hit_s1;
 
   // Halt state.
-  wire [NUM_WP-1:0]        hc_wp_cause;
-  wire                     hc_req_cause;
-  wire [NUM_WP-1:0]        hc_mon_event;
-  wire                     hc_halted;
-  wire                     hc_capture;
-  wire                     hc_release;
-  wire [NUM_WP-1:0]        hc_hit;
+  wire [        NUM_WP-1:0] hc_wp_cause;
+  wire                      hc_req_cause;
+  wire [        NUM_WP-1:0] hc_mon_event;
+  wire                      hc_halted;
+  wire                      hc_capture;
+  wire                      hc_release;
+  wire [        NUM_WP-1:0] hc_hit;
 
   // Mailbox state.
-  wire                     mb_h2c_full;
-  wire                     mb_c2h_full;
-  wire                     mb_h2c_overflow;
-  wire                     mb_c2h_empty_read;
-  wire [31:0]              mb_c2h_data;
+  wire                      mb_h2c_full;
+  wire                      mb_c2h_full;
+  wire                      mb_h2c_overflow;
+  wire                      mb_c2h_empty_read;
+  wire [              31:0] mb_c2h_data;
 
   iw_rst_sync u_sys_rst_sync (
       .clk_i (clk_i),

@@ -2,6 +2,9 @@
 // Included inside each module body, so it holds localparams only; the layouts are
 // those of the specification (doc/spec.rst), which is the authority where they differ.
 
+// Every module includes the whole set and uses a part of it.
+/* verilator lint_off UNUSEDPARAM */
+
 // TAP controller states, IEEE 1149.1 encoding.
 localparam [3:0] IW_TAP_EXIT2_DR = 4'h0;
 localparam [3:0] IW_TAP_EXIT1_DR = 4'h1;
@@ -140,3 +143,4 @@ localparam integer IW_WPC_CHAIN = 6;
 localparam integer IW_WPC_RANGE = 7;
 localparam integer IW_WPC_ENABLE = 8;
 localparam integer IW_WPC_CMP_W = 6;
+/* verilator lint_on UNUSEDPARAM */
