@@ -1,0 +1,125 @@
+// imp-watch halt control checker: break latency, cause-bit set and clear rules and the
+// output relations of iw_halt_ctrl.
+module iw_halt_ctrl_chk #(
+    parameter integer NUM_WP = 2
+) (
+    input wire              clk_i,
+    input wire              rst_ni,
+    input wire [NUM_WP-1:0] wp_hit_s1_i,
+    input wire [       5:0] dr_ctrl_q_i,
+    input wire [       5:0] dr_ctrl_d_i,
+    input wire [NUM_WP-1:0] dr_wp_cause_clr_i,
+    input wire              dr_req_cause_clr_i,
+    input wire [NUM_WP-1:0] dr_mon_clr_i,
+    input wire              break_o,
+    input wire              freeze_o,
+    input wire              dbgack_o,
+    input wire              intdis_o,
+    input wire              monitor_irq_o,
+    input wire [NUM_WP-1:0] hc_wp_cause_o,
+    input wire              hc_req_cause_o,
+    input wire [NUM_WP-1:0] hc_mon_event_o,
+    input wire              hc_halted_o,
+    input wire              hc_capture_o,
+    input wire              hc_release_o,
+    input wire [NUM_WP-1:0] hc_hit_o
+);
+  // The shared include declares every project constant; a checker uses only a few.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "imp_watch_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Halted as the cause bits say, and the hits the protocol records in each mode.
+  wire              chk_halted = (|hc_wp_cause_o) || hc_req_cause_o;
+  wire              chk_mon_en = dr_ctrl_q_i[IW_CTRL_MON_EN];
+  wire [NUM_WP-1:0] chk_recorded = chk_halted ? '0 : wp_hit_s1_i;
+  wire [NUM_WP-1:0] chk_halt_hits = chk_mon_en ? '0 : chk_recorded;
+  wire [NUM_WP-1:0] chk_mon_hits = chk_mon_en ? chk_recorded : '0;
+
+  // The assertions are wrapped by hand: the formatter would put each $past() argument on
+  // a line of its own.
+  // verilog_format: off
+  // break_o rises only on the edge after a recorded halt-mode hit, or with REQ.
+  a_break_rise_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(break_o) |-> $past(|chk_halt_hits) || hc_req_cause_o);
+  // A recorded halt-mode hit halts on the next edge with its cause bits: latency 1.
+  a_break_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |chk_halt_hits |=>
+      break_o && (hc_wp_cause_o & $past(chk_halt_hits)) == $past(chk_halt_hits));
+  // A recorded monitor-mode hit freezes and interrupts on the next edge, without a halt.
+  a_monitor_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |chk_mon_hits |=>
+      freeze_o && monitor_irq_o && (hc_mon_event_o & $past(chk_mon_hits)) == $past(chk_mon_hits));
+
+  // Cause and MON bits never clear without their clear strobe.
+  a_wp_cause_no_spurious_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> (~hc_wp_cause_o & $past(hc_wp_cause_o & ~dr_wp_cause_clr_i)) == '0);
+  a_mon_no_spurious_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> (~hc_mon_event_o & $past(hc_mon_event_o & ~dr_mon_clr_i)) == '0);
+  a_req_no_spurious_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $fell(hc_req_cause_o) |-> $past(dr_req_cause_clr_i));
+  // A clear strobe clears its bit unless a set lands on the same edge.
+  a_wp_cause_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> (hc_wp_cause_o & $past(dr_wp_cause_clr_i & ~chk_halt_hits)) == '0);
+  a_mon_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> (hc_mon_event_o & $past(dr_mon_clr_i & ~chk_mon_hits)) == '0);
+  a_req_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_req_cause_clr_i && !dr_ctrl_d_i[IW_CTRL_DBGRQ] |=> !hc_req_cause_o);
+
+  // Bits are set only by the event of their kind; while halted no hit sets anything.
+  a_wp_cause_set_by_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> (hc_wp_cause_o & ~$past(hc_wp_cause_o) & ~$past(chk_halt_hits)) == '0);
+  a_mon_set_by_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> (hc_mon_event_o & ~$past(hc_mon_event_o) & ~$past(chk_mon_hits)) == '0);
+  a_no_set_while_halted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_halted |=>
+      (hc_wp_cause_o & ~$past(hc_wp_cause_o)) == '0 &&
+      (hc_mon_event_o & ~$past(hc_mon_event_o)) == '0);
+  // REQ is set on the edge the DBGRQ write lands and only then.
+  a_req_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_ctrl_d_i[IW_CTRL_DBGRQ] |=> hc_req_cause_o);
+  a_req_rise_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(hc_req_cause_o) |-> $past(dr_ctrl_d_i[IW_CTRL_DBGRQ]));
+
+  // Output relations, every cycle.
+  a_break_is_halted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      break_o == chk_halted && hc_halted_o == chk_halted);
+  a_freeze :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      freeze_o == (chk_halted || (|hc_mon_event_o)));
+  a_monitor_irq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      monitor_irq_o == (|hc_mon_event_o));
+  a_dbgack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> dbgack_o == (chk_halted || $past(dr_ctrl_d_i[IW_CTRL_DBGACK])));
+  a_intdis :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> intdis_o == ($past(dr_ctrl_d_i[IW_CTRL_INTDIS]) || chk_halted));
+
+  // Capture interface: the recorded hits, an event, and the release after this edge.
+  a_hit_recorded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hc_hit_o == chk_recorded);
+  a_capture_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hc_capture_o == (|chk_recorded));
+  a_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> $past(hc_release_o) == (!chk_halted && hc_mon_event_o == '0));
+
+  // verilog_format: on
+
+endmodule
+
+bind iw_halt_ctrl iw_halt_ctrl_chk #(.NUM_WP(NUM_WP)) u_iw_halt_ctrl_chk (.*);

@@ -1,0 +1,113 @@
+// imp-watch watchpoint checker: the watchpoint rule, the register loads and the read
+// map of iw_wp_unit, bound into every instance.
+module iw_wp_unit_chk #(
+    parameter integer ADDR_W = 32,
+    parameter integer DATA_W = 32,
+    parameter integer CTRL_W = 5
+) (
+    input wire              clk_i,
+    input wire              rst_ni,
+    input wire              dr_wp_wr_en_i,
+    input wire [       2:0] dr_wp_sel_i,
+    input wire [      31:0] dr_wp_wdata_i,
+    input wire              dr_disable_i,
+    input wire              bs_valid_s1_i,
+    input wire [ADDR_W-1:0] bs_addr_s1_i,
+    input wire [DATA_W-1:0] bs_data_s1_i,
+    input wire [CTRL_W-1:0] bs_ctrl_s1_i,
+    input wire              bs_extern_s1_i,
+    input wire [      31:0] wp_rdata_o,
+    input wire              wp_hit_s1_o,
+    // Registers of the unit
+    input wire [ADDR_W-1:0] wp_addr_value_q,
+    input wire [ADDR_W-1:0] wp_addr_mask_q,
+    input wire [DATA_W-1:0] wp_data_value_q,
+    input wire [DATA_W-1:0] wp_data_mask_q,
+    input wire              wp_enable_q,
+    input wire [       5:0] wp_ctrl_value_q,
+    input wire [       5:0] wp_ctrl_mask_q
+);
+  // The shared include declares every project constant; a checker uses only a few.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "imp_watch_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // The rule written field by field: the masked difference of each field is zero.
+  wire [5:0] chk_ctrl_sample = {bs_extern_s1_i, bs_ctrl_s1_i[IW_WPC_EXTERN-1:0]};
+  wire chk_addr_match = ((bs_addr_s1_i ^ wp_addr_value_q) & ~wp_addr_mask_q) == '0;
+  wire chk_data_match = ((bs_data_s1_i ^ wp_data_value_q) & ~wp_data_mask_q) == '0;
+  wire chk_ctrl_match = ((chk_ctrl_sample ^ wp_ctrl_value_q) & ~wp_ctrl_mask_q) == '0;
+  wire chk_rule_hit = wp_enable_q && !dr_disable_i && bs_valid_s1_i && chk_addr_match &&
+      chk_data_match && chk_ctrl_match;
+
+  function automatic logic chk_wr(input logic [2:0] index);
+    return dr_wp_wr_en_i && dr_wp_sel_i == index;
+  endfunction
+
+  // The assertions are wrapped by hand: the formatter would put each $past() argument on
+  // a line of its own.
+  // verilog_format: off
+  // A disabled watchpoint, a set DISABLE bit or an empty bus slot never hits.
+  a_no_hit_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !wp_enable_q |-> !wp_hit_s1_o);
+  a_no_hit_global_disable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_disable_i |-> !wp_hit_s1_o);
+  a_no_hit_without_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bs_valid_s1_i |-> !wp_hit_s1_o);
+  a_hit_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wp_hit_s1_o == chk_rule_hit);
+
+  // Each register takes the written value on the write edge and holds otherwise.
+  a_load_addr_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_addr_value_q == (
+      $past(chk_wr(IW_WPR_ADDR_VALUE)) ? $past(dr_wp_wdata_i[ADDR_W-1:0]) : $past(wp_addr_value_q)));
+  a_load_addr_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_addr_mask_q == (
+      $past(chk_wr(IW_WPR_ADDR_MASK)) ? $past(dr_wp_wdata_i[ADDR_W-1:0]) : $past(wp_addr_mask_q)));
+  a_load_data_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_data_value_q == (
+      $past(chk_wr(IW_WPR_DATA_VALUE)) ? $past(dr_wp_wdata_i[DATA_W-1:0]) : $past(wp_data_value_q)));
+  a_load_data_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_data_mask_q == (
+      $past(chk_wr(IW_WPR_DATA_MASK)) ? $past(dr_wp_wdata_i[DATA_W-1:0]) : $past(wp_data_mask_q)));
+  a_load_ctrl_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> {wp_enable_q, wp_ctrl_value_q}
+      == ($past(chk_wr(IW_WPR_CTRL_VALUE)) ?
+      {$past(dr_wp_wdata_i[IW_WPC_ENABLE]), $past(dr_wp_wdata_i[IW_WPC_CMP_W-1:0])} :
+      $past({wp_enable_q, wp_ctrl_value_q})));
+  a_load_ctrl_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_ctrl_mask_q == (
+      $past(chk_wr(IW_WPR_CTRL_MASK)) ? $past(dr_wp_wdata_i[IW_WPC_CMP_W-1:0]) : $past(wp_ctrl_mask_q)));
+
+  // Read map: the selected register zero-extended; RANGE, CHAIN and indices 6, 7 read 0.
+  a_read_addr_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_wp_sel_i == IW_WPR_ADDR_VALUE |-> wp_rdata_o == 32'(wp_addr_value_q));
+  a_read_addr_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_wp_sel_i == IW_WPR_ADDR_MASK |-> wp_rdata_o == 32'(wp_addr_mask_q));
+  a_read_data_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_wp_sel_i == IW_WPR_DATA_VALUE |-> wp_rdata_o == 32'(wp_data_value_q));
+  a_read_data_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_wp_sel_i == IW_WPR_DATA_MASK |-> wp_rdata_o == 32'(wp_data_mask_q));
+  a_read_ctrl_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_wp_sel_i == IW_WPR_CTRL_VALUE |->
+      wp_rdata_o == ((32'(wp_enable_q) << IW_WPC_ENABLE) | 32'(wp_ctrl_value_q)));
+  a_read_ctrl_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_wp_sel_i == IW_WPR_CTRL_MASK |-> wp_rdata_o == 32'(wp_ctrl_mask_q));
+  a_read_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_wp_sel_i > IW_WPR_CTRL_MASK |-> wp_rdata_o == '0);
+
+  // verilog_format: on
+
+endmodule
+
+bind iw_wp_unit iw_wp_unit_chk #(
+    .ADDR_W(ADDR_W),
+    .DATA_W(DATA_W),
+    .CTRL_W(CTRL_W)
+) u_iw_wp_unit_chk (.*);
