@@ -272,8 +272,9 @@ Minimum CS_n high time
 
 ``t_CSH(min)`` = **6 system clocks** (12 ns at 500 MHz). In that time the system
 side synchronizes the CS_n rise (at most 3 edges), commits the frame and writes
-the response (edge 4 at the latest), then pulses the frame reset for one clock
-(edge 5). A master that raises CS_n for less may have the next frame cut by the
+the response (edge 4 at the latest), then asserts the frame reset on the next edge
+(edge 5 at the latest) and releases it one edge later (edge 6 at the latest), all
+before the earliest CS_n fall. A master that raises CS_n for less may have the next frame cut by the
 frame reset; it is then dropped with a frame error.
 
 Register map
@@ -317,7 +318,7 @@ bit   name      meaning
 
 The worked example writes 0x3F and reads back 0x37.
 
-0x01 debug status (reset 0):
+0x01 debug status (reset 0x04: IFEN is 1 while ``intdis_o`` is 0):
 
 ===== ============== ================================================================
 bit   name           meaning
