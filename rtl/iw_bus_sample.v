@@ -19,10 +19,7 @@ module iw_bus_sample #(
     output reg  [CTRL_W-1:0] bs_ctrl_s1_o,
     output reg  [NUM_WP-1:0] bs_extern_s1_o
 );
-  // The shared include declares every project constant; this stage uses none.
-  /* verilator lint_off UNUSEDPARAM */
   `include "imp_watch_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // The valid flag qualifies every hit, so it comes out of reset as "no cycle".
   always @(posedge clk_i or negedge rst_ni) begin

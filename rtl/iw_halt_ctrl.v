@@ -32,10 +32,7 @@ module iw_halt_ctrl #(
     output wire              hc_release_o,
     output wire [NUM_WP-1:0] hc_hit_o
 );
-  // The shared include declares every project constant; a unit uses only a few.
-  /* verilator lint_off UNUSEDPARAM */
   `include "imp_watch_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   reg  [NUM_WP-1:0] hc_wp_cause_q;
   reg  [NUM_WP-1:0] hc_wp_cause_d;

@@ -21,10 +21,7 @@ module iw_wp_unit #(
     output reg  [      31:0] wp_rdata_o,
     output wire              wp_hit_s1_o
 );
-  // The shared include declares every project constant; a unit uses only a few.
-  /* verilator lint_off UNUSEDPARAM */
   `include "imp_watch_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // Compared bits: address, data, then {EXTERN pin, C[4:0]} against control bits 5:0.
   localparam integer WP_CMP_W = ADDR_W + DATA_W + IW_WPC_CMP_W;
