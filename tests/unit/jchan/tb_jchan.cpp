@@ -1,0 +1,662 @@
+// JTAG request channel test: iw_jchan_tck and iw_jchan_sys driven by a model of the
+// TAP's Update-DR outputs and a register file model, on asynchronous clocks, checked
+// against the specification's request channel (doc/spec.rst, "Crossings", "JTAG request
+// channel", "Debug chain frame", "Clocks and resets" and "Bad input").
+#include <cinttypes>
+#include <map>
+#include <memory>
+#include <vector>
+
+#include "Vtb_jchan.h"
+#include "iw_sim.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr uint64_t kRecMask = (uint64_t{1} << 38) - 1;
+constexpr int kRecWriteBit = 37;
+constexpr int kRecAddrLsb = 32;
+constexpr int kPayAccessBit = 38;
+constexpr int kPayLenBit = 39;
+constexpr int kPayOverrunBit = 40;
+constexpr int kDebugChainLen = 38;
+constexpr uint64_t kNever = ~uint64_t{0} >> 2;
+
+int popcount64(uint64_t v) { return __builtin_popcountll(v); }
+
+// One handshake as launched by the TCK half, with what the system half must show.
+struct Request {
+  bool access = false;
+  bool len = false;
+  bool ovr = false;
+  uint64_t record = 0;
+  uint64_t launch_ps = 0;
+  uint64_t launch_sys_edge = 0;  // system edges seen before the launch
+  bool seen_acc = false;
+  bool seen_len = false;
+  bool seen_ovr = false;
+  uint64_t first_pulse_edge = 0;
+  bool done() const { return seen_acc == access && seen_len == len && seen_ovr == ovr; }
+};
+
+// An error event raised by the TAP model at a TCK falling edge, until a request
+// carries it. Events raised while the TCK half may be in reset are optional.
+struct Event {
+  uint64_t fall;  // index of the TCK falling edge
+  bool mandatory;
+};
+
+enum TapState { kRunIdle, kSelectDr, kCaptureDr, kShiftDr, kExit1Dr, kUpdateDr };
+enum ScanKind { kScanAccess, kScanLenDebug, kScanLenSelect };
+
+class Bench {
+ public:
+  Bench(int argc, char** argv)
+      : args_(argc, argv),
+        rng_(args_.num("seed", 1)),
+        chk_("jchan"),
+        sched_(rng_),
+        watchdog_(chk_, args_.num("max_sys_cycles",
+                                  args_.num("accesses", 3000) * 300 * args_.num("tck_period", 20000) /
+                                          args_.num("sys_period", 2000) +
+                                      200000)) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
+    // A failed assertion of a bound checker is reported and counted, and fails the run.
+    context_->errorLimit(50);
+    top_ = std::make_unique<Vtb_jchan>(context_.get(), "top");
+    accesses_target_ = args_.num("accesses", 3000);
+    sys_period_ = args_.num("sys_period", 2000);
+    tck_period_ = args_.num("tck_period", 20000);
+    rti_max_ = args_.num("rti_max", 4);
+    rti_retry_max_ = args_.num("rti_retry_max", rti_max_);
+    p_rti0_ = args_.real("p_rti0", 0.2);
+    p_len_ = args_.real("p_len", 0.08);
+    p_short_ = args_.real("p_short", 0.0);
+    p_rogue_ = args_.real("p_rogue", 0.0);
+    p_tck_stop_ = args_.real("p_tck_stop", 0.0);
+    reset_every_ps_ = args_.num("reset_every", 0);
+    p_reset_hit_ = args_.real("p_reset_hit", 0.0);
+    check_rti1_ready_ = args_.num("check_rti1_ready", 0) != 0;
+    for (auto& word : mem_) word = static_cast<uint32_t>(rng_.bits(32));
+  }
+
+  int run();
+  int finish();
+
+ private:
+  // Evaluation with the register file answering the addressed read combinationally.
+  void settle() {
+    top_->eval();
+    top_->dr_rdata_i = mem_[top_->js_acc_addr_o & 31];
+    top_->eval();
+  }
+
+  bool tck_shadow() const { return !top_->rst_ni || tck_rises_since_release_ < 3; }
+  bool sys_shadow() const { return !top_->rst_ni || sys_edges_since_release_ < 3; }
+
+  uint64_t new_target() {
+    uint64_t value;
+    do {
+      value = rng_.bits(38);
+    } while (popcount64(value ^ target_) < 12);
+    return value;
+  }
+  void plan_scan();
+  void tck_rise();
+  void tck_fall();
+  void sys_rise();
+  void tick();
+  void add_event(std::vector<Event>& list, bool mandatory) {
+    list.push_back({tck_falls_, mandatory});
+  }
+
+  iw::Args args_;
+  iw::Rng rng_;
+  iw::Checker chk_;
+  iw::Scheduler sched_;
+  iw::Watchdog watchdog_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_jchan> top_;
+  int clk_ = -1, tck_ = -1, tick_ = -1;
+
+  // Run parameters.
+  uint64_t accesses_target_;
+  uint64_t sys_period_, tck_period_;
+  uint64_t rti_max_, rti_retry_max_;
+  double p_rti0_, p_len_, p_short_, p_rogue_, p_tck_stop_, p_reset_hit_;
+  uint64_t reset_every_ps_;
+  bool check_rti1_ready_;
+
+  // TAP model.
+  TapState state_ = kRunIdle;
+  ScanKind kind_ = kScanAccess;
+  uint64_t rti_left_ = 2;
+  uint64_t rti_planned_ = 2;
+  int shifts_planned_ = kDebugChainLen;
+  int shifted_ = 0;
+  bool short_scan_ = false;
+  bool rogue_ = false;
+  bool captured_ready_ = false;
+  uint64_t target_ = 0;
+  uint64_t record_ = 0;
+  bool draining_ = false;
+  uint64_t drain_falls_ = 0;
+  // READY after one Run-Test/Idle TCK: the previous scan's Update-DR launched the last
+  // request and nothing disturbed it.
+  bool rti1_candidate_ = false;
+  uint64_t last_launch_fall_ = 0;
+  uint64_t prev_update_fall_ = 0;
+
+  // Channel model.
+  std::vector<Event> pend_len_, pend_ovr_;
+  Request cur_;
+  bool cur_valid_ = false;  // cur_ is outstanding or was completed, not dropped
+  bool have_payload_ = false;
+  bool in_handshake_ = false;  // from a request's launch until the channel is seen idle
+  uint64_t last_payload_ = 0;
+  uint64_t ack_hist_ = 0;  // jc_ack_o sampled at TCK rising edges, bit 0 newest
+  uint64_t win_hist_ = 0;  // tr_window_i sampled at system edges
+  uint64_t req_hist_ = 0;  // jc_req_o sampled at system edges
+  uint64_t tck_falls_ = 0, tck_rises_ = 0, sys_edges_ = 0;
+  uint64_t tck_rises_since_release_ = 0, sys_edges_since_release_ = 0;
+  uint64_t sys_release_edge_ = 0;
+  bool deadline_reported_ = false;
+  bool released_once_ = false;
+  uint32_t mem_[32];
+  uint64_t rsp_model_ = 0;
+
+  // Timed actions on the tick clock.
+  uint64_t next_reset_ps_ = kNever;
+  uint64_t reset_release_ps_ = kNever;
+  uint64_t tck_restart_ps_ = kNever;
+
+  // Figures.
+  uint64_t landing_worst_ = 0;
+  uint64_t n_access_ = 0, n_reads_ = 0, n_ready0_ = 0, n_launch_in_flight_ = 0;
+  uint64_t n_len_events_ = 0, n_ovr_events_ = 0, n_len_pulses_ = 0, n_ovr_pulses_ = 0;
+  uint64_t n_event_only_ = 0, n_tck_stops_ = 0, n_resets_ = 0, n_reset_mid_ = 0;
+  uint64_t n_dropped_ = 0, n_rti1_checked_ = 0, n_rsp_checked_ = 0, n_window_checks_ = 0;
+  uint64_t n_done_tck_stopped_ = 0;
+};
+
+void Bench::plan_scan() {
+  if (draining_) {
+    rti_left_ = kNever;
+    return;
+  }
+  // Run-Test/Idle TCKs before the next scan: none, OpenOCD's one, or a few.
+  // After READY=0 the debugger waits up to rti_retry_max TCKs before repeating.
+  const bool retry = kind_ == kScanAccess && !captured_ready_;
+  if (rng_.chance(p_rti0_)) rti_planned_ = 0;
+  else if (rng_.chance(0.5)) rti_planned_ = 1;
+  else rti_planned_ = rng_.range(1, retry ? rti_retry_max_ : rti_max_);
+  rti_left_ = rti_planned_;
+  short_scan_ = false;
+  rogue_ = false;
+  if (rng_.chance(p_len_)) {
+    kind_ = rng_.chance(0.5) ? kScanLenDebug : kScanLenSelect;
+    static const int kBadCounts[] = {0, 1, 3, 5, 37, 39, 63};
+    shifts_planned_ = kBadCounts[rng_.range(0, 6)];
+    if (kind_ == kScanLenSelect && shifts_planned_ == 4) shifts_planned_ = 5;
+  } else {
+    kind_ = kScanAccess;
+    short_scan_ = rng_.chance(p_short_);
+    rogue_ = rng_.chance(p_rogue_);
+    shifts_planned_ = short_scan_ ? static_cast<int>(rng_.range(0, 3)) : kDebugChainLen;
+  }
+}
+
+// Rising TCK: the TAP state flop moves; decodes and the shift register change just
+// after the edge, so they are applied after the design has seen the edge.
+void Bench::tck_rise() {
+  // A synchronizer held in reset samples nothing: count its input as 0 then.
+  ack_hist_ = (ack_hist_ << 1) | (top_->rst_ni ? (top_->jc_ack_o & 1) : 0);
+  ++tck_rises_;
+  if (top_->rst_ni) ++tck_rises_since_release_;
+  TapState next = state_;
+  bool window = top_->tr_window_i;
+  switch (state_) {
+    case kRunIdle:
+      if (rti_left_ == 0 || --rti_left_ == 0) next = kSelectDr;
+      if (draining_) next = kRunIdle;
+      break;
+    case kSelectDr:
+      next = kCaptureDr;
+      break;
+    case kCaptureDr: {
+      captured_ready_ = top_->jc_ready_o;
+      const uint64_t rsp = top_->js_rsp_o;
+      if (kind_ == kScanAccess) {
+        if (!captured_ready_) ++n_ready0_;
+        if (captured_ready_ && !sys_shadow()) {
+          ++n_rsp_checked_;
+          IW_CHECK(chk_, rsp == rsp_model_,
+                   "capture with READY=1: js_rsp=%010" PRIx64 ", expected %010" PRIx64, rsp,
+                   rsp_model_);
+        }
+        if (check_rti1_ready_ && rti1_candidate_ && last_launch_fall_ == prev_update_fall_ &&
+            rti_planned_ >= 1 && !sys_shadow()) {
+          ++n_rti1_checked_;
+          IW_CHECK(chk_, captured_ready_,
+                   "READY=0 captured after one Run-Test/Idle TCK at the rated clock ratio");
+        }
+      }
+      rti1_candidate_ = false;
+      window = kind_ != kScanLenSelect;
+      record_ = ((uint64_t)captured_ready_ << 37) | (captured_ready_ ? rsp : 0);
+      next = shifts_planned_ == 0 ? kExit1Dr : kShiftDr;
+      shifted_ = 0;
+      break;
+    }
+    case kShiftDr: {
+      // TDI enters the MSB; after 38 shifts the register holds the target record.
+      const uint64_t tdi = (target_ >> shifted_) & 1;
+      record_ = ((record_ >> 1) | (tdi << 37)) & kRecMask;
+      if (++shifted_ >= shifts_planned_) next = kExit1Dr;
+      break;
+    }
+    case kExit1Dr:
+      next = kUpdateDr;
+      break;
+    case kUpdateDr:
+      window = false;
+      // The debugger moves on after a launch and repeats the scan after READY=0.
+      if (kind_ == kScanAccess && top_->tr_launch_i) target_ = new_target();
+      plan_scan();
+      next = rti_planned_ == 0 && !draining_ ? kSelectDr : kRunIdle;
+      break;
+  }
+  top_->tck_i = 1;
+  settle();
+
+  state_ = next;
+  top_->tr_window_i = window;
+  top_->tr_launch_i = 0;
+  top_->tr_overrun_i = 0;
+  top_->tr_len_err_i = 0;
+  if (state_ == kUpdateDr) {
+    if (kind_ == kScanAccess) {
+      // A short scan stands for a 38-bit one; only the unit's inputs matter here.
+      if (short_scan_) record_ = target_;
+      if (captured_ready_ || rogue_) top_->tr_launch_i = 1;
+      else top_->tr_overrun_i = 1;
+    } else {
+      top_->tr_len_err_i = 1;
+    }
+    if (p_tck_stop_ > 0 && top_->tr_launch_i && rng_.chance(p_tck_stop_) &&
+        tck_restart_ps_ == kNever) {
+      // TCK rests low right after this Update-DR's falling edge.
+      sched_.stop(tck_);
+      tck_restart_ps_ = sched_.now() + tck_period_ + rng_.range(20000, 3000000);
+      ++n_tck_stops_;
+    }
+  }
+  top_->tr_record_i = record_;
+  settle();
+
+  // READY as it stands: !req | ack_sync.
+  if (top_->rst_ni) {
+    const bool req = top_->jc_req_o;
+    const bool ready = top_->jc_ready_o;
+    if (!req) IW_CHECK(chk_, ready, "jc_ready_o=0 with jc_req_o=0");
+    else if ((ack_hist_ & 0xF) == 0xF) IW_CHECK(chk_, ready, "jc_ready_o=0 with ack seen");
+    else if ((ack_hist_ & 0xF) == 0) IW_CHECK(chk_, !ready, "jc_ready_o=1 with no ack seen");
+  }
+}
+
+// Falling TCK: the channel's TCK half samples the Update-DR outputs.
+void Bench::tck_fall() {
+  ++tck_falls_;
+  const bool shadow = tck_shadow();
+  const bool req_before = top_->jc_req_o;
+  const bool ready_before = top_->jc_ready_o;
+  const bool launch = top_->tr_launch_i;
+  const bool ovr_in = top_->tr_overrun_i;
+  const bool len_in = top_->tr_len_err_i;
+  const uint64_t record = top_->tr_record_i;
+  // Channel in flight = req | ack_sync; ack_sync is known once four TCK samples agree.
+  const bool def_free = !req_before && (ack_hist_ & 0xF) == 0 && !shadow;
+  const bool def_busy = req_before || (ack_hist_ & 0xF) == 0xF;
+  const bool is_update = state_ == kUpdateDr;
+
+  top_->tck_i = 0;
+  settle();
+  const bool req_after = top_->jc_req_o;
+  const uint64_t pay = top_->jc_payload_o;
+  const bool rose = !req_before && req_after;
+
+  if (!shadow) {
+    if (req_before && !req_after)
+      IW_CHECK(chk_, ready_before, "jc_req_o fell before the ack was seen");
+    if (req_before && ready_before)
+      IW_CHECK(chk_, !req_after, "jc_req_o held after the ack was seen");
+  }
+  if (!shadow && !req_before && def_free) in_handshake_ = false;
+  if (!rose && in_handshake_) {
+    IW_CHECK(chk_, pay == last_payload_,
+             "payload changed during a handshake: %011" PRIx64 " -> %011" PRIx64, last_payload_,
+             pay);
+  }
+
+  const bool p_access = (pay >> kPayAccessBit) & 1;
+  const bool p_len = (pay >> kPayLenBit) & 1;
+  const bool p_ovr = (pay >> kPayOverrunBit) & 1;
+
+  if (launch) {
+    if (rose) {
+      IW_CHECK(chk_, p_access, "launch on a free channel sent without ACCESS");
+      IW_CHECK(chk_, (pay & kRecMask) == record,
+               "payload record %010" PRIx64 " differs from the launched record %010" PRIx64,
+               pay & kRecMask, record);
+    } else {
+      if (!shadow) IW_CHECK(chk_, !def_free, "launch on a free channel was not sent");
+      if (def_busy) ++n_launch_in_flight_;
+      add_event(pend_ovr_, !shadow);
+      ++n_ovr_events_;
+    }
+  } else if (rose) {
+    IW_CHECK(chk_, !p_access, "request with ACCESS but no launch");
+  }
+  if (ovr_in) {
+    add_event(pend_ovr_, !shadow);
+    ++n_ovr_events_;
+  }
+  if (len_in) {
+    add_event(pend_len_, !shadow);
+    ++n_len_events_;
+  }
+
+  auto settle_events = [&](std::vector<Event>& list, bool carried, const char* name) {
+    if (carried) {
+      IW_CHECK(chk_, !list.empty(), "request carries %s with no %s event raised", name, name);
+      list.clear();
+      return;
+    }
+    for (Event& e : list) {
+      if (!e.mandatory) continue;
+      if (rose || def_free) {
+        chk_.fail("%s event of TCK fall %" PRIu64 " not sent on the free channel at fall %" PRIu64,
+                  name, e.fall, tck_falls_);
+        e.mandatory = false;  // one report per event
+      }
+    }
+  };
+
+  if (rose) {
+    if (cur_valid_ && !cur_.done())
+      chk_.fail("new request launched before the previous one was performed");
+    IW_CHECK(chk_, p_access || p_len || p_ovr, "request with no access and no event");
+    settle_events(pend_len_, p_len, "LEN");
+    settle_events(pend_ovr_, p_ovr, "OVERRUN");
+    cur_ = Request{};
+    cur_.access = p_access;
+    cur_.len = p_len;
+    cur_.ovr = p_ovr;
+    cur_.record = pay & kRecMask;
+    cur_.launch_ps = sched_.now();
+    cur_.launch_sys_edge = sys_edges_;
+    cur_valid_ = true;
+    deadline_reported_ = false;
+    if (!p_access) ++n_event_only_;
+    have_payload_ = true;
+    in_handshake_ = true;
+    last_payload_ = pay;
+    last_launch_fall_ = tck_falls_;
+    // Reset at a random point of this handshake.
+    if (top_->rst_ni && !draining_ && reset_release_ps_ == kNever && rng_.chance(p_reset_hit_))
+      next_reset_ps_ = sched_.now() + rng_.range(0, 12 * sys_period_);
+  } else {
+    settle_events(pend_len_, false, "LEN");
+    settle_events(pend_ovr_, false, "OVERRUN");
+  }
+  if (is_update) {
+    // The next capture must show READY=1 after one idle TCK when this scan's own
+    // request went out here and nothing else follows it.
+    prev_update_fall_ = tck_falls_;
+    rti1_candidate_ = rose && launch && !shadow;
+  }
+  if (draining_) ++drain_falls_;
+}
+
+void Bench::sys_rise() {
+  ++sys_edges_;
+  if (top_->rst_ni) ++sys_edges_since_release_;
+  const bool in_reset = !top_->sys_rst_no;
+  win_hist_ = (win_hist_ << 1) | (in_reset ? 0 : (top_->tr_window_i & 1));
+  req_hist_ = (req_hist_ << 1) | (in_reset ? 0 : (top_->jc_req_o & 1));
+  const bool acc = top_->js_acc_valid_o;
+  const bool len = top_->js_len_err_o;
+  const bool ovr = top_->js_overrun_o;
+  const bool write = top_->js_acc_write_o;
+  const uint32_t addr = top_->js_acc_addr_o;
+  const uint32_t wdata = top_->js_acc_wdata_o;
+  const bool ack_before = top_->jc_ack_o;
+  bool completed_here = false;
+  if (len) ++n_len_pulses_;
+  if (ovr) ++n_ovr_pulses_;
+
+  if (top_->jc_req_o && have_payload_)
+    IW_CHECK(chk_, (uint64_t)top_->jc_payload_o == last_payload_,
+             "payload not static while req is high");
+
+  // Before the first release, the system half's reset comes from the synchronizer's
+  // random initial state and may not have fallen in simulation: the units see it only
+  // at their first clock edge, so nothing is sampled until then.
+  const bool initial_reset = !released_once_;
+  if ((acc || len || ovr) && !initial_reset) {
+    const bool outstanding = cur_valid_ && !cur_.done();
+    if (!outstanding) {
+      chk_.fail("system side shows acc=%d len=%d ovr=%d with no request outstanding (a repeat "
+                "or a spurious access: w=%d a=%02x d=%08x)",
+                acc, len, ovr, write, addr, wdata);
+    } else {
+      if (cur_.first_pulse_edge == 0) cur_.first_pulse_edge = sys_edges_;
+      else chk_.fail("a request's access and event pulses are not on one system edge");
+      IW_CHECK(chk_, acc == cur_.access && len == cur_.len && ovr == cur_.ovr,
+               "request acc=%d len=%d ovr=%d shown as acc=%d len=%d ovr=%d", cur_.access, cur_.len,
+               cur_.ovr, acc, len, ovr);
+      if (acc && cur_.access && !cur_.seen_acc) {
+        const bool exp_write = (cur_.record >> kRecWriteBit) & 1;
+        const uint32_t exp_addr = (cur_.record >> kRecAddrLsb) & 31;
+        const uint32_t exp_data = static_cast<uint32_t>(cur_.record);
+        IW_CHECK(chk_,
+                 write == exp_write && addr == exp_addr && (!write || wdata == exp_data),
+                 "access w=%d a=%02x d=%08x, record %010" PRIx64, write, addr, wdata,
+                 cur_.record);
+        const uint64_t landing = sys_edges_ - cur_.launch_sys_edge;
+        if (cur_.launch_sys_edge >= sys_release_edge_ + 2) {
+          if (landing > landing_worst_) landing_worst_ = landing;
+          IW_CHECK(chk_, landing >= 3 && landing <= 4,
+                   "JTAG access landed at system edge %" PRIu64 " after the Update-DR fall",
+                   landing);
+        }
+        // The register file model: reads answer the addressed word, writes land here.
+        const uint32_t rdata = mem_[addr & 31];
+        IW_CHECK(chk_, top_->dr_rdata_i == rdata, "testbench read data not applied");
+        rsp_model_ = ((uint64_t)(addr & 31) << 32) | (write ? 0 : rdata);
+        if (write) mem_[addr & 31] = wdata;
+        else ++n_reads_;
+        ++n_access_;
+      }
+      if (!sched_.running(tck_)) ++n_done_tck_stopped_;
+      cur_.seen_acc |= acc;
+      cur_.seen_len |= len;
+      cur_.seen_ovr |= ovr;
+      completed_here = true;
+    }
+  }
+
+  top_->clk_i = 1;
+  settle();
+
+  if (!top_->sys_rst_no) {
+    IW_CHECK(chk_, !top_->js_acc_valid_o && !top_->js_len_err_o && !top_->js_overrun_o &&
+                       !top_->jc_ack_o,
+             "system half active in reset");
+    return;
+  }
+  const bool ack = top_->jc_ack_o;
+  if (completed_here) IW_CHECK(chk_, ack, "ack not raised on the access edge");
+  if (!ack_before && ack) IW_CHECK(chk_, completed_here, "ack raised without an access edge");
+  IW_CHECK(chk_, (uint64_t)top_->js_rsp_o == rsp_model_,
+           "js_rsp=%010" PRIx64 ", expected %010" PRIx64 " (written only on access edges)",
+           (uint64_t)top_->js_rsp_o, rsp_model_);
+  if ((req_hist_ & 0xF) == 0) IW_CHECK(chk_, !ack, "ack held with req low");
+  if ((req_hist_ & 0xF) == 0xF && ack_before)
+    IW_CHECK(chk_, ack, "ack dropped with req high");
+  // Every request reaches the system side within the budget, TCK running or not.
+  if (cur_valid_ && !cur_.done() && !deadline_reported_) {
+    const uint64_t from = std::max(cur_.launch_sys_edge, sys_release_edge_ + 2);
+    if (sys_edges_ > from + 4) {
+      chk_.fail("request (acc=%d len=%d ovr=%d) not performed %" PRIu64
+                " system edges after its launch",
+                cur_.access, cur_.len, cur_.ovr, sys_edges_ - cur_.launch_sys_edge);
+      deadline_reported_ = true;
+    }
+  }
+  // JTAG access window: synchronized tr_window OR a request not yet acked.
+  const bool active = top_->js_active_o;
+  ++n_window_checks_;
+  if ((win_hist_ & 0xF) == 0xF) IW_CHECK(chk_, active, "js_active_o=0 inside the TAP window");
+  if (top_->js_acc_valid_o) IW_CHECK(chk_, active, "js_active_o=0 with an access pending");
+  if ((win_hist_ & 0xF) == 0 && ((req_hist_ & 0xF) == 0 || ack))
+    IW_CHECK(chk_, !active, "js_active_o=1 with no window and no pending request");
+}
+
+// Timed actions: reset at random points and TCK restarts.
+void Bench::tick() {
+  const uint64_t now = sched_.now();
+  if (tck_restart_ps_ <= now && !sched_.running(tck_)) {
+    sched_.start(tck_, tck_period_ / 2);
+    tck_restart_ps_ = kNever;
+  }
+  if (reset_release_ps_ <= now) {
+    top_->rst_ni = 1;
+    settle();
+    reset_release_ps_ = kNever;
+    released_once_ = true;
+    tck_rises_since_release_ = 0;
+    sys_edges_since_release_ = 0;
+    sys_release_edge_ = sys_edges_;
+  }
+  if (next_reset_ps_ <= now && !draining_) {
+    if (cur_valid_ && !cur_.done()) {
+      ++n_reset_mid_;
+      ++n_dropped_;
+    }
+    cur_valid_ = false;
+    in_handshake_ = false;
+    pend_len_.clear();
+    pend_ovr_.clear();
+    rti1_candidate_ = false;
+    ack_hist_ = 0;
+    top_->rst_ni = 0;
+    settle();
+    rsp_model_ = 0;
+    ++n_resets_;
+    IW_CHECK(chk_, !top_->jc_req_o && !top_->jc_ack_o && !top_->js_acc_valid_o,
+             "reset did not clear both channel halves");
+    reset_release_ps_ = now + rng_.range(3000, 600000);
+    next_reset_ps_ = reset_every_ps_ ? reset_release_ps_ +
+                                           rng_.range(reset_every_ps_ / 4, reset_every_ps_ * 2)
+                                     : kNever;
+  }
+}
+
+int Bench::run() {
+  const uint64_t sys_jitter = args_.num("sys_jitter", 0);
+  const uint64_t tck_jitter = args_.num("tck_jitter", 0);
+  clk_ = sched_.add_clock(sys_period_, rng_.range(1, sys_period_ - 1), sys_jitter);
+  tck_ = sched_.add_clock(tck_period_, rng_.range(1, tck_period_ - 1), tck_jitter);
+  tick_ = sched_.add_clock(997, rng_.range(1, 996));
+
+  top_->clk_i = 0;
+  top_->tck_i = 0;
+  top_->rst_ni = 1;
+  top_->tr_record_i = 0;
+  top_->tr_launch_i = 0;
+  top_->tr_overrun_i = 0;
+  top_->tr_len_err_i = 0;
+  top_->tr_window_i = 0;
+  settle();
+  // The reset's falling edge, so that the asynchronous resets act.
+  top_->rst_ni = 0;
+  settle();
+  reset_release_ps_ = rng_.range(40000, 200000) + 4 * sys_period_;
+  if (reset_every_ps_) next_reset_ps_ = reset_release_ps_ + rng_.range(0, reset_every_ps_);
+  target_ = new_target();
+  plan_scan();
+
+  iw::Scheduler::Edge edge;
+  while (sched_.next(edge)) {
+    chk_.set_time(sched_.now());
+    if (edge.clock == clk_) {
+      if (edge.rising) {
+        if (!watchdog_.tick()) break;
+        sys_rise();
+      } else {
+        top_->clk_i = 0;
+        settle();
+      }
+    } else if (edge.clock == tck_) {
+      if (edge.rising) tck_rise();
+      else tck_fall();
+    } else if (edge.rising) {
+      tick();
+    }
+    if (!draining_ && n_access_ >= accesses_target_) {
+      draining_ = true;
+      drain_falls_ = 0;
+      tck_restart_ps_ = std::min(tck_restart_ps_, sched_.now());
+    }
+    if (draining_ && drain_falls_ > 200) break;
+  }
+  return finish();
+}
+
+int Bench::finish() {
+  for (const Event& e : pend_len_)
+    if (e.mandatory) chk_.fail("LEN event of TCK fall %" PRIu64 " never sent", e.fall);
+  for (const Event& e : pend_ovr_)
+    if (e.mandatory) chk_.fail("OVERRUN event of TCK fall %" PRIu64 " never sent", e.fall);
+  if (cur_valid_ && !cur_.done())
+    chk_.fail("last request (acc=%d len=%d ovr=%d) never performed", cur_.access, cur_.len,
+              cur_.ovr);
+  std::printf("INFO jchan: %" PRIu64 " accesses (%" PRIu64 " reads), %" PRIu64
+              " READY=0 captures, %" PRIu64 " launches found in flight, LEN events %" PRIu64
+              " -> pulses %" PRIu64 ", OVERRUN events %" PRIu64 " -> pulses %" PRIu64 ", %" PRIu64
+              " event-only requests, %" PRIu64 " TCK stops (%" PRIu64
+              " requests done with TCK stopped), %" PRIu64 " resets (%" PRIu64
+              " with a request outstanding), %" PRIu64 " READY-after-one-idle checks, %" PRIu64
+              " response captures checked\n",
+              n_access_, n_reads_, n_ready0_, n_launch_in_flight_, n_len_events_, n_len_pulses_,
+              n_ovr_events_, n_ovr_pulses_, n_event_only_, n_tck_stops_, n_done_tck_stopped_,
+              n_resets_, n_reset_mid_, n_rti1_checked_, n_rsp_checked_);
+  std::printf("MEASURE jtag_landing_worst=%" PRIu64 "\n", landing_worst_);
+  std::printf("MEASURE jtag_ready0_per_access=%.2f\n",
+              n_access_ ? (double)n_ready0_ / (double)n_access_ : 0.0);
+  // The run must have reached what it was set up for.
+  IW_CHECK(chk_, n_access_ >= accesses_target_, "only %" PRIu64 " accesses performed", n_access_);
+  IW_CHECK(chk_, landing_worst_ > 0, "no landing measured");
+  if (p_len_ > 0) IW_CHECK(chk_, n_len_pulses_ > 0, "no LEN event reached the system side");
+  if (p_rogue_ > 0 || p_short_ > 0)
+    IW_CHECK(chk_, n_launch_in_flight_ > 0, "no launch found the channel in flight");
+  if (p_tck_stop_ > 0)
+    IW_CHECK(chk_, n_done_tck_stopped_ > 0, "no request completed with TCK stopped");
+  if (reset_every_ps_ > 0 || p_reset_hit_ > 0)
+    IW_CHECK(chk_, n_reset_mid_ > 0, "no reset hit a request in flight");
+  if (check_rti1_ready_) IW_CHECK(chk_, n_rti1_checked_ > 0, "READY after one idle TCK not checked");
+  if (args_.has("expect_ready0")) IW_CHECK(chk_, n_ready0_ > 0, "no READY=0 capture");
+  top_->final();
+  IW_CHECK(chk_, context_->errorCount() == 0, "%d assertion failures in the bound checkers",
+           context_->errorCount());
+  return chk_.finish();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  return bench.run();
+}

@@ -1,0 +1,77 @@
+// imp-watch request channel checker, system half: four-phase order, one service per
+// request, payload stable while req is seen, response written only on an access and
+// stable while ack is high, bound into every iw_jchan_sys.
+module iw_jchan_sys_chk (
+    input wire        clk_i,
+    input wire        rst_ni,
+    input wire [40:0] jc_payload_i,
+    input wire [31:0] dr_rdata_i,
+    input wire        jc_ack_o,
+    input wire [36:0] js_rsp_o,
+    input wire        js_acc_valid_o,
+    input wire        js_acc_write_o,
+    input wire [ 4:0] js_acc_addr_o,
+    input wire        js_len_err_o,
+    input wire        js_overrun_o,
+    input wire        js_req_sync
+);
+  `include "imp_watch_defs.vh"
+
+  // Set once a request has been served; cleared when req is seen low, which must
+  // happen before the next request can rise.
+  reg  chk_served_q;
+  wire chk_serve = js_acc_valid_o || js_len_err_o || js_overrun_o;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_served_q <= 1'b0;
+    end else begin
+      chk_served_q <= js_req_sync && (chk_served_q || chk_serve);
+    end
+  end
+
+  a_ack_rise_needs_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(jc_ack_o) |-> $past(js_req_sync));
+  a_ack_fall_needs_req_low :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(jc_ack_o) |-> !$past(js_req_sync));
+  a_ack_rise_with_service :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      jc_ack_o
+  ) |-> $past(
+      js_acc_valid_o
+  ) == $past(
+      jc_payload_i[IW_PAY_ACCESS_BIT]
+  ));
+  a_one_service_per_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_serve |-> !chk_served_q);
+  a_service_needs_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_serve |-> js_req_sync && !jc_ack_o);
+  a_access_needs_access_bit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      js_acc_valid_o |-> jc_payload_i[IW_PAY_ACCESS_BIT]);
+  a_payload_stable_while_req_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) js_req_sync && $past(
+      js_req_sync
+  ) |-> $stable(
+      jc_payload_i
+  ));
+  a_response_stable_while_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(jc_ack_o) |-> $stable(js_rsp_o));
+  a_response_only_on_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      js_rsp_o
+  ) |-> $past(
+      js_acc_valid_o
+  ));
+  a_response_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) js_acc_valid_o |=> js_rsp_o == {$past(
+      js_acc_addr_o
+  ), ($past(
+      js_acc_write_o
+  ) ? {IW_REC_DATA_W{1'b0}} : $past(
+      dr_rdata_i
+  ))});
+
+endmodule
+
+bind iw_jchan_sys iw_jchan_sys_chk u_iw_jchan_sys_chk (.*);

@@ -1,0 +1,85 @@
+// imp-watch SPI port checker: one commit per CS_n rise, access only for a valid frame,
+// the response written only on a commit and with the right flags, and the frame reset
+// only after a commit and for one clock, bound into every iw_spi_port.
+module iw_spi_port_chk (
+    input wire        clk_i,
+    input wire        rst_ni,
+    input wire [39:0] ss_frame_i,
+    input wire [ 5:0] ss_count_i,
+    input wire        ha_spi_grant_i,
+    input wire        ha_spi_refuse_i,
+    input wire [31:0] dr_rdata_i,
+    input wire        spi_frame_rst_no,
+    input wire [39:0] sp_rsp_o,
+    input wire        sp_req_o,
+    input wire        sp_write_o,
+    input wire [ 4:0] sp_addr_o,
+    input wire        sp_frame_err_o,
+    input wire        sp_cs_sync,
+    input wire        sp_cs_prev_q
+);
+  `include "imp_watch_defs.vh"
+
+  localparam [5:0] CHK_FULL = IW_SPI_FRAME_W[5:0];
+
+  // First clock with the synchronized CS_n high, and the frame judged from the spec's
+  // rule: exactly 40 rising edges and both leading bits 0.
+  wire chk_rise = sp_cs_sync && !sp_cs_prev_q;
+  wire chk_valid = ss_count_i == CHK_FULL && !ss_frame_i[IW_SPI_LEAD_HI_BIT] &&
+      !ss_frame_i[IW_SPI_LEAD_LO_BIT];
+  wire chk_commit = sp_req_o || sp_frame_err_o;
+
+  // Set by a commit, cleared while the synchronized CS_n is low.
+  reg chk_committed_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_committed_q <= 1'b0;
+    end else begin
+      chk_committed_q <= sp_cs_sync && (chk_committed_q || chk_commit);
+    end
+  end
+
+  a_commit_only_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sp_req_o |-> chk_rise && chk_valid);
+  a_error_only_invalid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_frame_err_o |-> chk_rise && !chk_valid);
+  a_every_rise_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_rise |-> chk_commit);
+  a_one_commit_per_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_commit |-> !chk_committed_q);
+  a_arbiter_answers_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_req_o |-> ha_spi_grant_i != ha_spi_refuse_i);
+  a_response_only_on_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(sp_rsp_o) |-> $past(chk_commit));
+  a_response_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_frame_err_o |=> sp_rsp_o == (40'd1 << IW_SPI_RSP_ERROR_BIT));
+  a_response_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_req_o && ha_spi_refuse_i |=> sp_rsp_o == (40'd1 << IW_SPI_RSP_BUSY_BIT));
+  a_response_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sp_req_o && ha_spi_grant_i |=> sp_rsp_o == {3'b001, $past(
+      sp_addr_o
+  ), ($past(
+      sp_write_o
+  ) ? {IW_REC_DATA_W{1'b0}} : $past(
+      dr_rdata_i
+  ))});
+  // The frame reset is asserted only two edges after a commit seen with the
+  // synchronized CS_n high, and for one clock; with CS_n held high for the
+  // specification's minimum it is then released while CS_n is still high.
+  a_frame_reset_after_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      spi_frame_rst_no
+  ) |-> $past(
+      chk_commit && sp_cs_sync, 2
+  ));
+  a_frame_reset_one_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !spi_frame_rst_no |=> spi_frame_rst_no);
+
+endmodule
+
+bind iw_spi_port iw_spi_port_chk u_iw_spi_port_chk (.*);
