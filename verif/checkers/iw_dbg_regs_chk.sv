@@ -1,0 +1,246 @@
+// imp-watch debug register file checker: side effects only with an access, the debug
+// control register, sticky status flags, hit capture, and reserved reads.
+module iw_dbg_regs_chk #(
+    parameter integer NUM_WP = 2,
+    parameter integer ADDR_W = 32,
+    parameter integer DATA_W = 32,
+    parameter integer CTRL_W = 5
+) (
+    input wire              clk_i,
+    input wire              rst_ni,
+    input wire              ha_acc_valid_i,
+    input wire              ha_acc_write_i,
+    input wire [       4:0] ha_acc_addr_i,
+    input wire [      31:0] ha_acc_wdata_i,
+    input wire              js_len_err_i,
+    input wire              js_overrun_i,
+    input wire              sp_frame_err_i,
+    input wire              ha_spi_refuse_i,
+    input wire              hc_halted_i,
+    input wire              hc_dbgack_i,
+    input wire              hc_intdis_i,
+    input wire              hc_capture_i,
+    input wire              hc_release_i,
+    input wire [NUM_WP-1:0] hc_hit_i,
+    input wire [ADDR_W-1:0] bs_addr_s1_i,
+    input wire [DATA_W-1:0] bs_data_s1_i,
+    input wire [CTRL_W-1:0] bs_ctrl_s1_i,
+    input wire [NUM_WP-1:0] bs_extern_s1_i,
+    input wire [      31:0] dr_rdata_o,
+    input wire [       5:0] dr_ctrl_q_o,
+    input wire [       5:0] dr_ctrl_d_o,
+    input wire [NUM_WP-1:0] dr_wp_cause_clr_o,
+    input wire              dr_req_cause_clr_o,
+    input wire [NUM_WP-1:0] dr_mon_clr_o,
+    input wire [NUM_WP-1:0] dr_wp_wr_en_o,
+    input wire              dr_mb_push_o,
+    input wire              dr_mb_pop_o,
+    input wire [       1:0] dr_mb_flag_clr_o,
+    // Internal state of the register file
+    input wire [       3:0] dr_sticky_q,
+    input wire              dr_hit_valid_q,
+    input wire [CTRL_W-1:0] dr_hit_ctrl_q,
+    input wire [NUM_WP-1:0] dr_hit_extern_q,
+    input wire [NUM_WP-1:0] dr_hit_wp_q,
+    input wire [ADDR_W-1:0] dr_hit_addr_q,
+    input wire [DATA_W-1:0] dr_hit_data_q
+);
+  `include "imp_watch_defs.vh"
+
+  localparam integer CHK_STICKY_W = 4;
+  localparam [4:0] CHK_WP_FIRST = 5'h08;
+  localparam [4:0] CHK_WP_STRIDE = 5'h08;
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  // Every assertion is off in reset and on the first clock after it, so that $past
+  // never reaches back to a value sampled before the reset took effect.
+  reg chk_started_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_started_q <= 1'b0;
+    end else begin
+      chk_started_q <= 1'b1;
+    end
+  end
+
+  default disable iff (!rst_ni || !chk_started_q);
+
+  wire chk_wr = ha_acc_valid_i && ha_acc_write_i;
+  wire chk_rd = ha_acc_valid_i && !ha_acc_write_i;
+  wire chk_ctrl_wr = chk_wr && ha_acc_addr_i == IW_ADDR_CTRL;
+  wire chk_status_wr = chk_wr && ha_acc_addr_i == IW_ADDR_STATUS;
+  wire chk_any_cause_clr = dr_wp_cause_clr_o != '0 || dr_req_cause_clr_o || dr_mon_clr_o != '0;
+  wire chk_any_strobe = dr_wp_wr_en_o != '0 || dr_mb_push_o || dr_mb_pop_o ||
+      dr_mb_flag_clr_o != '0 || chk_any_cause_clr;
+
+  // Watchpoint register addresses of the implemented watchpoints, from the map.
+  reg chk_wp_addr;
+  integer chk_index;
+  always @(*) begin
+    chk_wp_addr = 1'b0;
+    for (chk_index = 0; chk_index < NUM_WP; chk_index = chk_index + 1) begin
+      if (ha_acc_addr_i >= CHK_WP_FIRST + CHK_WP_STRIDE * 5'(chk_index) &&
+          ha_acc_addr_i <= CHK_WP_FIRST + CHK_WP_STRIDE * 5'(chk_index) + 5'(IW_WPR_CTRL_MASK))
+      begin
+        chk_wp_addr = 1'b1;
+      end
+    end
+  end
+
+  wire chk_reserved = ha_acc_addr_i >= CHK_WP_FIRST && ha_acc_addr_i != IW_ADDR_IDENT &&
+      !chk_wp_addr;
+
+  // No side effect without an access, and each strobe only from its own register.
+  a_no_strobe_without_access :
+  assert property (!ha_acc_valid_i |-> !chk_any_strobe && dr_ctrl_d_o == dr_ctrl_q_o);
+
+  a_push_from_data_write :
+  assert property (dr_mb_push_o == (chk_wr && ha_acc_addr_i == IW_ADDR_MBOX_DATA));
+
+  a_pop_from_data_read :
+  assert property (dr_mb_pop_o == (chk_rd && ha_acc_addr_i == IW_ADDR_MBOX_DATA));
+
+  a_flag_clr_from_mbox_ctrl :
+  assert property (dr_mb_flag_clr_o != '0 |-> chk_wr && ha_acc_addr_i == IW_ADDR_MBOX_CTRL);
+
+  a_cause_clr_from_cause :
+  assert property (chk_any_cause_clr |-> chk_wr && ha_acc_addr_i == IW_ADDR_CAUSE);
+
+  a_wp_write_decoded :
+  assert property ((dr_wp_wr_en_o != '0) == (chk_wr && chk_wp_addr));
+
+  a_wp_write_one_hot :
+  assert property (dr_wp_wr_en_o != '0 |-> $onehot(dr_wp_wr_en_o));
+
+  // Debug control: SBZ never stored and reads 0; a write lands masked, on its edge.
+  a_sbz_never_stored :
+  assert property (!dr_ctrl_q_o[IW_CTRL_SBZ] && !dr_ctrl_d_o[IW_CTRL_SBZ]);
+
+  a_ctrl_read :
+  assert property (ha_acc_addr_i == IW_ADDR_CTRL |-> dr_rdata_o == 32'(dr_ctrl_q_o));
+
+  a_sbz_reads_zero :
+  assert property (ha_acc_addr_i == IW_ADDR_CTRL |-> !dr_rdata_o[IW_CTRL_SBZ]);
+
+  a_ctrl_write_next :
+  assert property (chk_ctrl_wr |-> dr_ctrl_d_o == (ha_acc_wdata_i[5:0] & IW_CTRL_WRITABLE));
+
+  a_ctrl_next_lands :
+  assert property (1'b1 |=> dr_ctrl_q_o == $past(dr_ctrl_d_o));
+
+  a_ctrl_kept_without_write :
+  assert property (!chk_ctrl_wr |-> dr_ctrl_d_o == dr_ctrl_q_o);
+
+  // Status read: live bits and the sticky flags.
+  wire [31:0] chk_status = {
+    24'd0, dr_sticky_q, hc_halted_i, !hc_intdis_i, dr_ctrl_q_o[IW_CTRL_DBGRQ], hc_dbgack_i
+  };
+
+  a_status_read :
+  assert property (ha_acc_addr_i == IW_ADDR_STATUS |-> dr_rdata_o == chk_status);
+
+  // Sticky flags: never cleared without a written 1, set by their event, set wins.
+  wire [CHK_STICKY_W-1:0] chk_sticky_set = {
+    ha_spi_refuse_i, sp_frame_err_i, js_overrun_i, js_len_err_i
+  };
+  wire [CHK_STICKY_W-1:0] chk_sticky_clr = chk_status_wr ?
+      ha_acc_wdata_i[IW_STAT_JTAG_LEN+:CHK_STICKY_W] : '0;
+
+  genvar flag_index;
+  generate
+    for (flag_index = 0; flag_index < CHK_STICKY_W; flag_index = flag_index + 1) begin : g_sticky
+      a_sticky_kept :
+      assert property ($fell(dr_sticky_q[flag_index]) |-> $past(chk_sticky_clr[flag_index]));
+
+      a_sticky_set :
+      assert property (chk_sticky_set[flag_index] |=> dr_sticky_q[flag_index]);
+
+      a_sticky_only_by_event :
+      assert property ($rose(dr_sticky_q[flag_index]) |-> $past(chk_sticky_set[flag_index]));
+
+      a_sticky_cleared :
+      assert property (chk_sticky_clr[flag_index] && !chk_sticky_set[flag_index] |=>
+          !dr_sticky_q[flag_index]);
+    end
+  endgenerate
+
+  // Hit capture: the first event with VALID clear loads the sampled cycle; it is held
+  // until the release.
+  wire chk_capture = hc_capture_i && !dr_hit_valid_q && !hc_release_i;
+  wire chk_held = dr_hit_valid_q && !hc_release_i;
+
+  a_capture_valid :
+  assert property (chk_capture |=> dr_hit_valid_q);
+
+  a_capture_addr :
+  assert property (chk_capture |=> dr_hit_addr_q == $past(bs_addr_s1_i));
+
+  a_capture_data :
+  assert property (chk_capture |=> dr_hit_data_q == $past(bs_data_s1_i));
+
+  a_capture_ctrl :
+  assert property (chk_capture |=> dr_hit_ctrl_q == $past(bs_ctrl_s1_i));
+
+  a_capture_extern :
+  assert property (chk_capture |=> dr_hit_extern_q == $past(bs_extern_s1_i));
+
+  a_capture_hits :
+  assert property (chk_capture |=> dr_hit_wp_q == $past(hc_hit_i));
+
+  a_capture_held :
+  assert property (chk_held |=> dr_hit_valid_q);
+
+  a_capture_held_addr :
+  assert property (chk_held |=> $stable(dr_hit_addr_q));
+
+  a_capture_held_data :
+  assert property (chk_held |=> $stable(dr_hit_data_q));
+
+  a_capture_held_ctrl :
+  assert property (chk_held |=> $stable(dr_hit_ctrl_q));
+
+  a_capture_held_extern :
+  assert property (chk_held |=> $stable(dr_hit_extern_q));
+
+  a_capture_held_hits :
+  assert property (chk_held |=> $stable(dr_hit_wp_q));
+
+  a_capture_released :
+  assert property (hc_release_i |=> !dr_hit_valid_q);
+
+  a_capture_only_by_event :
+  assert property (!dr_hit_valid_q && !hc_capture_i |=> !dr_hit_valid_q);
+
+  wire [31:0] chk_hit_ctrl = (32'(dr_hit_valid_q) << IW_HIT_VALID) |
+      (32'(dr_hit_wp_q) << IW_HIT_WP_LSB) | (32'(dr_hit_extern_q) << IW_HIT_EXTERN_LSB) |
+      (32'(dr_hit_ctrl_q) << IW_HIT_CTRL_LSB);
+
+  a_hit_ctrl_read :
+  assert property (ha_acc_addr_i == IW_ADDR_HIT_CTRL |-> dr_rdata_o == chk_hit_ctrl);
+
+  a_hit_addr_read :
+  assert property (ha_acc_addr_i == IW_ADDR_HIT_ADDR |-> dr_rdata_o == 32'(dr_hit_addr_q));
+
+  a_hit_data_read :
+  assert property (ha_acc_addr_i == IW_ADDR_HIT_DATA |-> dr_rdata_o == 32'(dr_hit_data_q));
+
+  // Identification and reserved addresses.
+  wire [31:0] chk_ident = {20'd0, 4'(NUM_WP), IW_VERSION};
+
+  a_ident_read :
+  assert property (ha_acc_addr_i == IW_ADDR_IDENT |-> dr_rdata_o == chk_ident);
+
+  a_reserved_reads_zero :
+  assert property (chk_reserved |-> dr_rdata_o == '0);
+
+endmodule
+
+bind iw_dbg_regs iw_dbg_regs_chk #(
+    .NUM_WP(NUM_WP),
+    .ADDR_W(ADDR_W),
+    .DATA_W(DATA_W),
+    .CTRL_W(CTRL_W)
+) u_iw_dbg_regs_chk (.*);
