@@ -1,0 +1,95 @@
+// Top-level testbench wrapper: imp_watch with its pins passed through, plus the
+// arbitrated register access and the status event pulses at the register file's port,
+// observed by hierarchical reference so that the C++ scoreboard can align its model.
+module tb_top #(
+    parameter integer NUM_WP = 2
+) (
+    input  wire              clk_i,
+    input  wire              rst_ni,
+    input  wire              tck_i,
+    input  wire              tms_i,
+    input  wire              tdi_i,
+    input  wire              trst_ni,
+    output wire              tdo_o,
+    output wire              tdo_oe_o,
+    input  wire              spi_sclk_i,
+    input  wire              spi_cs_ni,
+    input  wire              spi_mosi_i,
+    output wire              spi_miso_o,
+    output wire              spi_miso_oe_o,
+    input  wire              bus_valid_i,
+    input  wire [      31:0] bus_addr_i,
+    input  wire [      31:0] bus_data_i,
+    input  wire [       4:0] bus_ctrl_i,
+    input  wire [NUM_WP-1:0] bus_extern_i,
+    output wire              break_o,
+    output wire              freeze_o,
+    output wire              dbgack_o,
+    output wire              intdis_o,
+    output wire              monitor_irq_o,
+    output wire [      31:0] mbox_h2c_data_o,
+    output wire              mbox_h2c_valid_o,
+    input  wire              mbox_h2c_ready_i,
+    input  wire [      31:0] mbox_c2h_data_i,
+    input  wire              mbox_c2h_valid_i,
+    output wire              mbox_c2h_ready_o,
+    // Observation of the register file's access port and event inputs.
+    output wire              obs_acc_valid_o,
+    output wire              obs_acc_write_o,
+    output wire [       4:0] obs_acc_addr_o,
+    output wire [      31:0] obs_acc_wdata_o,
+    output wire              obs_jtag_len_o,
+    output wire              obs_jtag_overrun_o,
+    output wire              obs_spi_frame_o,
+    output wire              obs_spi_busy_o,
+    output wire [       1:0] obs_num_wp_o,
+    output wire [       3:0] obs_tap_state_o
+);
+
+  imp_watch #(
+      .NUM_WP(NUM_WP)
+  ) u_dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tck_i           (tck_i),
+      .tms_i           (tms_i),
+      .tdi_i           (tdi_i),
+      .trst_ni         (trst_ni),
+      .tdo_o           (tdo_o),
+      .tdo_oe_o        (tdo_oe_o),
+      .spi_sclk_i      (spi_sclk_i),
+      .spi_cs_ni       (spi_cs_ni),
+      .spi_mosi_i      (spi_mosi_i),
+      .spi_miso_o      (spi_miso_o),
+      .spi_miso_oe_o   (spi_miso_oe_o),
+      .bus_valid_i     (bus_valid_i),
+      .bus_addr_i      (bus_addr_i),
+      .bus_data_i      (bus_data_i),
+      .bus_ctrl_i      (bus_ctrl_i),
+      .bus_extern_i    (bus_extern_i),
+      .break_o         (break_o),
+      .freeze_o        (freeze_o),
+      .dbgack_o        (dbgack_o),
+      .intdis_o        (intdis_o),
+      .monitor_irq_o   (monitor_irq_o),
+      .mbox_h2c_data_o (mbox_h2c_data_o),
+      .mbox_h2c_valid_o(mbox_h2c_valid_o),
+      .mbox_h2c_ready_i(mbox_h2c_ready_i),
+      .mbox_c2h_data_i (mbox_c2h_data_i),
+      .mbox_c2h_valid_i(mbox_c2h_valid_i),
+      .mbox_c2h_ready_o(mbox_c2h_ready_o)
+  );
+
+  assign obs_acc_valid_o    = u_dut.u_dbg_regs.ha_acc_valid_i;
+  assign obs_acc_write_o    = u_dut.u_dbg_regs.ha_acc_write_i;
+  assign obs_acc_addr_o     = u_dut.u_dbg_regs.ha_acc_addr_i;
+  assign obs_acc_wdata_o    = u_dut.u_dbg_regs.ha_acc_wdata_i;
+  assign obs_jtag_len_o     = u_dut.u_dbg_regs.js_len_err_i;
+  assign obs_jtag_overrun_o = u_dut.u_dbg_regs.js_overrun_i;
+  assign obs_spi_frame_o    = u_dut.u_dbg_regs.sp_frame_err_i;
+  assign obs_spi_busy_o     = u_dut.u_dbg_regs.ha_spi_refuse_i;
+  assign obs_num_wp_o       = 2'(NUM_WP);
+  // For traces only: the TAP state flop, never used for an expected value.
+  assign obs_tap_state_o    = u_dut.u_tap_fsm.tf_state_q;
+
+endmodule
