@@ -121,13 +121,15 @@ TCK, channel     ``rst_ni`` through a reset  the TCK half of the request channel
 SCLK             ``spi_frame_rst_n`` from    the frame state (bit counter, MISO bit index) is
                  the system domain           cleared by a system flop, asserted during system reset
                                              and for one system clock after each frame is
-                                             committed. It is released while CS_n is high, when
-                                             SCLK is idle (mode 0), so no recovery path is live.
+                                             committed. It is released only while the synchronized
+                                             CS_n is high, when SCLK is idle (mode 0), so no
+                                             recovery path is live; after system reset it is held
+                                             until CS_n is seen high.
 ================ =========================== ========================================================
 
-A frame started before system reset is released meets a frame state that was
-held clear; its bit count is short, and it is dropped with a frame error, unless
-all 40 bits arrived after the release, in which case it is a complete frame.
+A frame in progress when system reset is released meets a frame state that is
+held clear until CS_n rises; its bit count is short, and it is dropped with a
+frame error.
 
 JTAG side
 =========
@@ -207,16 +209,21 @@ Capture-DR loads ``{READY, address echo[4:0], read data[31:0]}``:
 * READY = 1 when no request is in flight on the channel, or when its ack has been
   seen in the TCK domain. Bits 36:0 are then the last JTAG access's address and
   read data (0 after a write; 0 before any access).
-* READY = 0 while a request is in flight and its ack has not been seen; bits 36:0
-  read 0. The Update-DR of a scan that captured READY=0 is never executed: it sets
-  the JTAG overrun flag. A debugger repeats the same scan until it captures
-  READY=1.
+* READY = 0 while a request is in flight and its ack has not been seen, or while
+  the channel's TCK half is held in reset by the system reset; bits 36:0 read 0.
+  The Update-DR of a scan that captured READY=0 is never executed. The first such
+  dropped Update-DR after an executed access (or after reset) raises the JTAG
+  overrun event; further drops before the next executed access raise none. The
+  flag means "some Update-DR was dropped"; one event is enough to set it, and an
+  event-only request per retry would keep the channel busy against a debugger
+  that retries at a fixed interval shorter than a handshake. A debugger repeats
+  the same scan until it captures READY=1.
 
 At the rated clocks (system clock 10 times TCK) a request completes in under 5
 system clocks, so a debugger that passes through Run-Test/Idle for one TCK between
 scans (OpenOCD's default) always captures READY=1. Going from Update-DR straight
-to Select-DR-Scan leaves too few TCK edges for the ack synchronizer and captures
-READY=0.
+to Select-DR-Scan leaves as few as two rising TCK edges for the ack synchronizer
+and may capture READY=0.
 
 Access window
 -------------
@@ -450,7 +457,7 @@ system edge after that event. DBGRQ to DBGACK has the same budget.
 path                         kind           from            to
 ============================ ============== =============== ===============================
 req                          2-flop sync    TCK (falling)   system
-payload (41 bits)            quasi-static   TCK (falling)   system, read while req is high
+payload (41 bits)            quasi-static   TCK (both)      system, read while req is high
 ack                          2-flop sync    system          TCK (rising)
 JTAG response (37 bits)      quasi-static   system          TCK, read at Capture-DR, READY=1
 access window                2-flop sync    TCK (rising)    system
@@ -472,7 +479,8 @@ JTAG request channel
 
 Four-phase handshake between ``iw_jchan_tck`` and ``iw_jchan_sys``::
 
-   TCK   Update-DR fall: payload <= {ovr, len, access, record}; req <= 1
+   TCK   rising edge, channel free: record <= debug shift register
+   TCK   Update-DR fall: {ovr, len, access} <= events, launch; req <= 1
    sys   req_sync & !ack  -> perform the access on this edge, write response, ack <= 1
    TCK   ack_sync         -> req <= 0 (falling edge)
    sys   !req_sync & ack  -> ack <= 0
@@ -481,15 +489,25 @@ Four-phase handshake between ``iw_jchan_tck`` and ``iw_jchan_sys``::
 Timing: req rises at the Update-DR fall; the first synchronizer flop samples it at
 edge 1 (or, if that edge is missed, at 2), the second at 2 (or 3), and the access
 happens at edge 3 (or 4) directly from the synchronizer output, with no further
-stage. The payload was written with req and is not written again until the
-handshake has returned to idle, so it is never torn.
+stage. The record is loaded on every rising TCK edge while the channel is free,
+last on the edge that enters Update-DR, and frozen from the edge that raises req
+until the handshake has returned to idle, so it is never torn.
+
+The channel flops are reset by the system reset only. TRST_n resets the TAP at any
+moment, but the record is loaded by channel flops from the shift register on
+rising edges, and a launch needs the TAP in Update-DR on the falling edge that
+follows: a TRST_n assertion near a rising edge leaves the TAP in Test-Logic-Reset
+at the next falling edge, so nothing is launched and the record is reloaded; one
+near the falling edge can only decide whether req rises, over a record that was
+loaded half a TCK earlier. A request is executed whole or not at all.
 
 Payload: bits 37:0 the record, bit 38 ACCESS (perform the access), bit 39 LEN
 (a JTAG length event), bit 40 OVERRUN (a JTAG overrun event). Error events that
 occur while the channel is busy are held as pending bits in the TCK domain and
 ride on the next request; if none follows, the TCK side launches an event-only
 request (ACCESS = 0) on the first falling TCK edge with the channel free. No event
-is lost; an event may reach the status register late if TCK stops.
+is lost (the overrun event counts once per run of dropped scans, see `Debug chain
+frame`_); an event may reach the status register late if TCK stops.
 
 The system side writes the JTAG response ``{address, read data}`` on the access
 edge (read data 0 after a write), and not for event-only requests.

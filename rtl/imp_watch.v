@@ -1,6 +1,6 @@
 // imp-watch top level: JTAG and SPI access to a debug register file and NUM_WP
 // bus watchpoints that halt the sequencer one clock after the matching cycle.
-// Wiring only; every unit and crossing is described in doc/spec.rst.
+// Wiring only; every unit and crossing is described in the specification.
 module imp_watch #(
     parameter integer        NUM_WP       = 2,
     parameter integer        ADDR_W       = 32,
@@ -46,10 +46,12 @@ module imp_watch #(
 );
   `include "imp_watch_defs.vh"
 
-  // IR_W and CTRL_W are fixed by the opcodes and the control-value layout; any other
-  // value stops elaboration on a module that does not exist.
+  // IR_W and CTRL_W are fixed by the opcodes and the control-value layout, and the
+  // bus fields fit the 32-bit record data; any other value stops elaboration on a
+  // module that does not exist.
   generate
-    if (IR_W != IW_IR_W || CTRL_W != IW_BUS_NTRANS + 1 || NUM_WP < 1 || NUM_WP > IW_WP_MAX)
+    if (IR_W != IW_IR_W || CTRL_W != IW_BUS_NTRANS + 1 || NUM_WP < 1 || NUM_WP > IW_WP_MAX ||
+        ADDR_W < 1 || ADDR_W > IW_REC_DATA_W || DATA_W < 1 || DATA_W > IW_REC_DATA_W)
     begin : g_unsupported_parameter
       iw_unsupported_parameter u_unsupported_parameter ();
     end

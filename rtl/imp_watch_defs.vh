@@ -1,6 +1,6 @@
 // imp-watch shared constants: TAP states and opcodes, frame layouts, register map.
 // Included inside each module body, so it holds localparams only; the layouts are
-// those of the specification (doc/spec.rst), which is the authority where they differ.
+// those of the specification, which is the authority where they differ.
 
 // Every module includes the whole set and uses a part of it.
 /* verilator lint_off UNUSEDPARAM */
