@@ -1,0 +1,781 @@
+// OpenOCD as the probe: imp_watch serves OpenOCD's remote_bitbang protocol on a
+// loopback port, OpenOCD runs the worked example of "JTAG Debugging Principles",
+// section 2.6, and its IW_ lines are checked against the specification and the
+// reference model; the TAP traffic and the halt outputs are checked at the pins.
+#include <arpa/inet.h>
+#include <fcntl.h>
+#include <netinet/in.h>
+#include <poll.h>
+#include <signal.h>
+#include <sys/socket.h>
+#include <sys/wait.h>
+#include <unistd.h>
+#include <verilated.h>
+
+#include <cerrno>
+#include <chrono>
+#include <cstring>
+#include <memory>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vimp_watch.h"
+#include "iw_jtag_driver.h"
+#include "iw_model.h"
+#include "iw_sim.h"
+
+namespace {
+
+using namespace iw::reg;
+namespace jt = iw::jtag;
+
+// Rated figures of the specification.
+constexpr uint64_t kClkPs = 2000;           // clk_i, 500 MHz
+constexpr uint64_t kTckHalfMinPs = 10000;   // TCK at most 50 MHz
+constexpr uint32_t kIdcode = 0x2A3B4C5Du;
+constexpr int kLandingBudget = 4;           // a write reaches the register within 4 clocks
+constexpr uint32_t kCtrlWorked = 0x3F;      // the worked example's write
+constexpr uint32_t kCtrlReadback = 0x37;    // its read-back, SBZ at 0
+
+// TAP state codes of the specification.
+enum TapState {
+  kExit2Dr = 0x0, kExit1Dr = 0x1, kShiftDr = 0x2, kPauseDr = 0x3, kSelectIr = 0x4,
+  kUpdateDr = 0x5, kCaptureDr = 0x6, kSelectDr = 0x7, kExit2Ir = 0x8, kExit1Ir = 0x9,
+  kShiftIr = 0xA, kPauseIr = 0xB, kIdle = 0xC, kUpdateIr = 0xD, kCaptureIr = 0xE,
+  kReset = 0xF
+};
+
+int tap_next(int state, bool tms) {
+  switch (state) {
+    case kReset: return tms ? kReset : kIdle;
+    case kIdle: return tms ? kSelectDr : kIdle;
+    case kSelectDr: return tms ? kSelectIr : kCaptureDr;
+    case kCaptureDr: return tms ? kExit1Dr : kShiftDr;
+    case kShiftDr: return tms ? kExit1Dr : kShiftDr;
+    case kExit1Dr: return tms ? kUpdateDr : kPauseDr;
+    case kPauseDr: return tms ? kExit2Dr : kPauseDr;
+    case kExit2Dr: return tms ? kUpdateDr : kShiftDr;
+    case kUpdateDr: return tms ? kSelectDr : kIdle;
+    case kSelectIr: return tms ? kReset : kCaptureIr;
+    case kCaptureIr: return tms ? kExit1Ir : kShiftIr;
+    case kShiftIr: return tms ? kExit1Ir : kShiftIr;
+    case kExit1Ir: return tms ? kUpdateIr : kPauseIr;
+    case kPauseIr: return tms ? kExit2Ir : kPauseIr;
+    case kExit2Ir: return tms ? kUpdateIr : kShiftIr;
+    default: return tms ? kSelectDr : kIdle;  // Update-IR
+  }
+}
+
+// The TAP as the specification defines it, followed from the pins this bench drives:
+// state, IR, select register and what each scan shifted in. Independent of the RTL.
+class TapTracker {
+ public:
+  struct Update {
+    bool ir;
+    uint32_t ir_value;  // IR in force (for DR scans)
+    uint32_t select;    // select register in force (for DR scans)
+    int count;          // rising edges in Shift-xR since the capture, saturating at 63
+    uint64_t value;     // the last min(count, 64) bits shifted in, first bit at bit 0
+  };
+
+  void trst() {
+    state_ = kReset;
+    ir_ = jt::kIrIdcode;
+    select_ = 0;
+  }
+  int state() const { return state_; }
+  bool shifting() const { return state_ == kShiftDr || state_ == kShiftIr; }
+
+  void rising(bool tms, bool tdi) {
+    if (state_ == kCaptureDr || state_ == kCaptureIr) {
+      bits_.clear();
+      count_ = 0;
+    }
+    if (state_ == kShiftDr || state_ == kShiftIr) {
+      bits_.push_back(tdi);
+      if (count_ < jt::kCountMax) ++count_;
+    }
+    state_ = tap_next(state_, tms);
+  }
+
+  // Falling TCK: Update-IR and Update-DR act, Test-Logic-Reset resets IR and select.
+  // Returns true, with the update, on the falling edge in an Update state.
+  bool falling(Update& update) {
+    if (state_ == kReset) {
+      ir_ = jt::kIrIdcode;
+      select_ = 0;
+      return false;
+    }
+    if (state_ != kUpdateIr && state_ != kUpdateDr) return false;
+    update.ir = state_ == kUpdateIr;
+    update.ir_value = ir_;
+    update.select = select_;
+    update.count = count_;
+    update.value = 0;
+    size_t n = bits_.size() < 64 ? bits_.size() : 64;
+    for (size_t i = 0; i < n; ++i)
+      if (bits_[bits_.size() - n + i]) update.value |= uint64_t{1} << i;
+    if (update.ir) {
+      ir_ = uint32_t(update.value & 0xF);
+    } else if (ir_ == jt::kIrScanN && count_ == jt::kSelLen) {
+      select_ = uint32_t(update.value & 0xF);
+    }
+    bits_.clear();  // a second Update without a new capture shifts nothing
+    count_ = 0;
+    return true;
+  }
+
+ private:
+  int state_ = kReset;
+  uint32_t ir_ = jt::kIrIdcode;
+  uint32_t select_ = 0;
+  int count_ = 0;
+  std::vector<bool> bits_;
+};
+
+struct Pins {
+  bool tck = false, tms = true, tdi = false, trst_n = false;
+};
+
+class Bench {
+ public:
+  Bench(int argc, char** argv)
+      : ctx_(new VerilatedContext),
+        args_(argc, argv),
+        rng_(args_.num("seed", 1)),
+        chk_("top_openocd"),
+        wd_(chk_, args_.num("max_cycles", 3000000)),
+        model_(iw::ModelConfig{}) {
+    ctx_->commandArgs(argc, argv);
+    dut_.reset(new Vimp_watch(ctx_.get()));
+    next_clk_ps_ = rng_.range(1, kClkPs - 1);
+    half_ps_ = args_.num("tck_half_ps", kTckHalfMinPs);
+  }
+  ~Bench() { dut_->final(); }
+
+  int run();
+
+ private:
+  // ---- Simulated time -------------------------------------------------------------
+  void eval() {
+    ctx_->time(now_ps_);
+    dut_->eval();
+  }
+  // Runs clk_i up to time t (every clk_i edge at or before t), then sets now to t.
+  void advance_to(uint64_t t) {
+    while (next_clk_ps_ <= t && !wd_.expired()) {
+      now_ps_ = next_clk_ps_;
+      clk_ = !clk_;
+      dut_->clk_i = clk_;
+      eval();
+      if (clk_) on_clk_rise();
+      next_clk_ps_ += kClkPs / 2;
+    }
+    if (now_ps_ < t) now_ps_ = t;
+    chk_.set_time(now_ps_);
+  }
+  void drive_idle_inputs() {
+    dut_->spi_sclk_i = 0;
+    dut_->spi_cs_ni = 1;
+    dut_->spi_mosi_i = 0;
+    dut_->bus_valid_i = 0;
+    dut_->bus_addr_i = 0;
+    dut_->bus_data_i = 0;
+    dut_->bus_ctrl_i = 0;
+    dut_->bus_extern_i = 0;
+    dut_->mbox_h2c_ready_i = 0;
+    dut_->mbox_c2h_data_i = 0;
+    dut_->mbox_c2h_valid_i = 0;
+  }
+  void apply_jtag_pins() {
+    dut_->tck_i = pins_.tck;
+    dut_->tms_i = pins_.tms;
+    dut_->tdi_i = pins_.tdi;
+    dut_->trst_ni = pins_.trst_n;
+    eval();
+  }
+  void power_up();
+  void on_clk_rise();
+
+  // ---- remote_bitbang ---------------------------------------------------------------
+  // One request letter; appends any reply to `reply`. Returns false on Quit.
+  bool serve(char letter, std::string& reply);
+  void jtag_write(bool tck, bool tms, bool tdi);
+  void jtag_reset(bool trst, bool srst);
+  void on_update(const TapTracker::Update& update);
+
+  // ---- OpenOCD process --------------------------------------------------------------
+  bool start_openocd(int port);
+  void read_openocd_output();
+  void check_output();
+  void expected_from_model();
+
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vimp_watch> dut_;
+  iw::Args args_;
+  iw::Rng rng_;
+  iw::Checker chk_;
+  iw::Watchdog wd_;
+  iw::Model model_;
+
+  uint64_t now_ps_ = 0, next_clk_ps_ = 0;
+  bool clk_ = false;
+  uint64_t cycles_ = 0;
+  uint64_t half_ps_ = kTckHalfMinPs;
+  Pins pins_;
+  TapTracker tap_;
+  uint64_t last_tck_change_ps_ = 0;
+  uint64_t tck_half_min_ps_ = UINT64_MAX;
+
+  // Protocol counts.
+  uint64_t letters_ = 0, writes_ = 0, reads_ = 0, resets_ = 0, trst_asserts_ = 0,
+           blinks_ = 0, bad_letters_ = 0, srst_asserts_ = 0, oe_mismatch_ = 0;
+  bool quit_seen_ = false;
+
+  // What the pins showed of the worked example, in order.
+  std::vector<std::string> sequence_;
+  int debug_updates_ = 0;
+  bool write_launched_ = false;
+  uint64_t write_launch_cycle_ = 0;  // clk_i rising edges before the Update-DR fall
+  int landing_ = -1;                 // edge count at which dbgack_o was first 1
+  bool pins_before_ok_ = true, pins_after_ok_ = true, monitor_ok_ = true, miso_ok_ = true;
+  bool reset_done_ = false;
+
+  // Expected from the reference model.
+  uint32_t exp_ctrl_ = 0, exp_status_ = 0, exp_cause_ = 0;
+  iw::ModelOutputs exp_out_ = {};
+
+  // OpenOCD.
+  pid_t child_ = -1;
+  int out_fd_ = -1;
+  std::string output_;
+  int exit_status_ = -1;
+};
+
+void Bench::power_up() {
+  drive_idle_inputs();
+  // Resets at 1 first, so that the falls of rst_ni and TRST_n are edges the RTL sees.
+  pins_ = Pins{};
+  pins_.trst_n = true;
+  dut_->rst_ni = 1;
+  dut_->clk_i = 0;
+  apply_jtag_pins();
+  dut_->rst_ni = 0;
+  pins_.trst_n = false;
+  apply_jtag_pins();
+  tap_.trst();
+  advance_to(now_ps_ + 2 * kClkPs + rng_.range(0, kClkPs - 1));
+  // A reset that starts asserted is no edge to the simulator: the flops reset through
+  // the TCK and SCLK reset paths get one TCK and one SCLK pulse while rst_ni and TRST_n
+  // hold them (TMS high, CS_n high).
+  dut_->tck_i = 1;
+  dut_->spi_sclk_i = 1;
+  eval();
+  advance_to(now_ps_ + kTckHalfMinPs);
+  dut_->tck_i = 0;
+  dut_->spi_sclk_i = 0;
+  eval();
+  // Both resets held with clk_i running, released off the clock edges.
+  advance_to(now_ps_ + 10 * kClkPs + rng_.range(0, kClkPs - 1));
+  dut_->rst_ni = 1;
+  eval();
+  advance_to(now_ps_ + 4 * kClkPs + rng_.range(0, kClkPs - 1));
+  pins_.trst_n = true;
+  apply_jtag_pins();
+  advance_to(now_ps_ + 10 * kClkPs);
+  reset_done_ = true;
+  last_tck_change_ps_ = now_ps_;
+}
+
+// Halt outputs against the reference model: all low before the worked example's write
+// is launched, and as the model has them from the 4th clock after its Update-DR fall.
+void Bench::on_clk_rise() {
+  ++cycles_;
+  wd_.tick();
+  if (!reset_done_) return;
+  bool dbgack = dut_->dbgack_o, intdis = dut_->intdis_o, brk = dut_->break_o,
+       freeze = dut_->freeze_o, mon = dut_->monitor_irq_o;
+  if (dut_->spi_miso_oe_o && miso_ok_) {
+    miso_ok_ = false;
+    chk_.fail("spi_miso_oe_o is 1 with CS_n high");
+  }
+  if (mon && monitor_ok_) {
+    monitor_ok_ = false;
+    chk_.fail("monitor_irq_o is 1; no monitor event can occur (bus idle, DISABLE set)");
+  }
+  if (!write_launched_) {
+    if ((dbgack || intdis || brk || freeze) && pins_before_ok_) {
+      pins_before_ok_ = false;
+      chk_.fail("before the write: dbgack_o %d intdis_o %d break_o %d freeze_o %d, expected 0",
+                dbgack, intdis, brk, freeze);
+    }
+    return;
+  }
+  uint64_t edge = cycles_ - write_launch_cycle_;
+  if (landing_ < 0 && dbgack) landing_ = int(edge);
+  if (edge >= uint64_t(kLandingBudget)) {
+    bool match = dbgack == exp_out_.dbgack && intdis == exp_out_.intdis &&
+                 brk == exp_out_.brk && freeze == exp_out_.freeze;
+    if (!match && pins_after_ok_) {
+      pins_after_ok_ = false;
+      chk_.fail("clock %llu after the write: dbgack_o %d intdis_o %d break_o %d freeze_o %d, "
+                "expected %d %d %d %d",
+                (unsigned long long)edge, dbgack, intdis, brk, freeze, exp_out_.dbgack,
+                exp_out_.intdis, exp_out_.brk, exp_out_.freeze);
+    }
+  }
+}
+
+// A write letter: the pins change one TCK half period (at least 10 ns, plus a random
+// part of a clk_i period so TCK stays asynchronous to clk_i) after the previous change.
+void Bench::jtag_write(bool tck, bool tms, bool tdi) {
+  ++writes_;
+  uint64_t t = last_tck_change_ps_ + half_ps_ + rng_.range(0, kClkPs - 1);
+  if (t < now_ps_) t = now_ps_;
+  advance_to(t);
+  bool rise = tck && !pins_.tck, fall = !tck && pins_.tck;
+  if (rise || fall) {
+    uint64_t half = now_ps_ - last_tck_change_ps_;
+    if (half < tck_half_min_ps_) tck_half_min_ps_ = half;
+  }
+  // TMS and TDI settle before a rising TCK and change after a falling one, so a letter
+  // that changes both is never a race at the TAP.
+  if (rise) {
+    pins_.tms = tms;
+    pins_.tdi = tdi;
+    apply_jtag_pins();
+    if (pins_.trst_n) tap_.rising(tms, tdi);
+    pins_.tck = true;
+    apply_jtag_pins();
+  } else {
+    pins_.tck = tck;
+    apply_jtag_pins();
+    pins_.tms = tms;
+    pins_.tdi = tdi;
+    apply_jtag_pins();
+  }
+  last_tck_change_ps_ = now_ps_;
+  if (fall && pins_.trst_n) {
+    TapTracker::Update update;
+    if (tap_.falling(update)) on_update(update);
+  }
+}
+
+void Bench::jtag_reset(bool trst, bool srst) {
+  ++resets_;
+  if (srst) {
+    ++srst_asserts_;
+    chk_.fail("OpenOCD asserted SRST; the configuration has no system reset");
+  }
+  advance_to(last_tck_change_ps_ + half_ps_ + rng_.range(0, kClkPs - 1));
+  if (trst && pins_.trst_n) ++trst_asserts_;
+  pins_.trst_n = !trst;
+  apply_jtag_pins();
+  if (trst) tap_.trst();
+  last_tck_change_ps_ = now_ps_;
+}
+
+// The worked example as the pins carried it: IR SCAN_N, select 2, IR INTEST, the
+// 38-bit write frame, then the read frames.
+void Bench::on_update(const TapTracker::Update& u) {
+  char text[96];
+  if (u.ir) {
+    std::snprintf(text, sizeof text, "IR %d bits 0x%llX", u.count, (unsigned long long)u.value);
+    // IDCODE and BYPASS loads (OpenOCD's chain examination among them) are not part
+    // of the example; a load of SCAN_N or INTEST is, with its length.
+    uint32_t opcode = uint32_t(u.value & 0xF);
+    if (opcode != jt::kIrScanN && opcode != jt::kIrIntest) return;
+    if (u.count != jt::kIrLen) sequence_.push_back(text);
+    else sequence_.push_back(opcode == jt::kIrScanN ? "IR SCAN_N" : "IR INTEST");
+    return;
+  }
+  if (u.ir_value == jt::kIrScanN) {
+    std::snprintf(text, sizeof text, "SELECT %d bits 0x%llX", u.count,
+                  (unsigned long long)u.value);
+    sequence_.push_back(text);
+    return;
+  }
+  if (u.ir_value != jt::kIrIntest || u.select != jt::kChainDebug) return;
+  ++debug_updates_;
+  uint64_t rec = u.value & ((uint64_t{1} << 38) - 1);
+  std::snprintf(text, sizeof text, "DEBUG %d bits %d,%02X,0x%08X", u.count, int(rec >> 37),
+                unsigned(rec >> 32) & 31, unsigned(rec & 0xFFFFFFFFu));
+  sequence_.push_back(text);
+  if (u.count == jt::kDebugLen && (rec >> 37) && !write_launched_) {
+    write_launched_ = true;
+    write_launch_cycle_ = cycles_;
+  }
+}
+
+bool Bench::serve(char letter, std::string& reply) {
+  ++letters_;
+  if (letter >= '0' && letter <= '7') {
+    int v = letter - '0';
+    jtag_write(v & 4, v & 2, v & 1);
+    return true;
+  }
+  switch (letter) {
+    case 'R': {
+      ++reads_;
+      // The specification: tdo_oe_o is 1 in Shift-IR and Shift-DR (a falling-edge flop); OpenOCD
+      // samples with TCK low, after the falling edge.
+      if (bool(dut_->tdo_oe_o) != tap_.shifting()) {
+        if (++oe_mismatch_ <= 5)
+          chk_.fail("TDO read in TAP state 0x%X with tdo_oe_o %d", tap_.state(), dut_->tdo_oe_o);
+      }
+      reply.push_back(dut_->tdo_o ? '1' : '0');
+      return true;
+    }
+    case 'r': jtag_reset(false, false); return true;
+    case 's': jtag_reset(false, true); return true;
+    case 't': jtag_reset(true, false); return true;
+    case 'u': jtag_reset(true, true); return true;
+    case 'B':
+    case 'b': ++blinks_; return true;
+    case 'Q': quit_seen_ = true; return false;
+    default:
+      if (++bad_letters_ <= 5) chk_.fail("unexpected remote_bitbang letter 0x%02X", letter & 0xFF);
+      return true;
+  }
+}
+
+bool Bench::start_openocd(int port) {
+  std::string dir = args_.str("cfg_dir", "tests/cases/openocd");
+  std::string cfg_target = dir + "/imp_watch.cfg", cfg_script = dir + "/worked_example.cfg";
+  for (const std::string& f : {cfg_target, cfg_script})
+    if (access(f.c_str(), R_OK) != 0) {
+      chk_.fail("OpenOCD configuration %s is missing", f.c_str());
+      return false;
+    }
+  std::string exe = args_.str("openocd", "openocd");
+  std::string port_cmd = "remote_bitbang port " + std::to_string(port);
+  int fds[2];
+  if (pipe(fds) != 0) {
+    chk_.fail("pipe: %s", std::strerror(errno));
+    return false;
+  }
+  std::fflush(stdout);
+  child_ = fork();
+  if (child_ < 0) {
+    chk_.fail("fork: %s", std::strerror(errno));
+    return false;
+  }
+  if (child_ == 0) {
+    dup2(fds[1], 1);
+    dup2(fds[1], 2);
+    close(fds[0]);
+    close(fds[1]);
+    execlp(exe.c_str(), exe.c_str(), "-f", cfg_target.c_str(), "-c", port_cmd.c_str(), "-f",
+           cfg_script.c_str(), (char*)nullptr);
+    std::fprintf(stderr, "IW_EXEC_FAILED %s: %s\n", exe.c_str(), std::strerror(errno));
+    _exit(127);
+  }
+  close(fds[1]);
+  out_fd_ = fds[0];
+  fcntl(out_fd_, F_SETFL, O_NONBLOCK);
+  std::printf("openocd started: %s -f %s -c \"%s\" -f %s\n", exe.c_str(), cfg_target.c_str(),
+              port_cmd.c_str(), cfg_script.c_str());
+  return true;
+}
+
+void Bench::read_openocd_output() {
+  char buf[4096];
+  for (;;) {
+    ssize_t n = read(out_fd_, buf, sizeof buf);
+    if (n > 0) {
+      output_.append(buf, size_t(n));
+      continue;
+    }
+    if (n == 0) {
+      close(out_fd_);
+      out_fd_ = -1;
+    }
+    return;
+  }
+}
+
+// The worked example on the reference model: the write, then the reads the script
+// makes, each on its own edge with the bus and the mailbox chip idle.
+void Bench::expected_from_model() {
+  iw::BusPins bus{};
+  iw::ChipPins chip{};
+  iw::ErrorEvents none{};
+  model_.reset();
+  model_.step({true, true, kCtrl, kCtrlWorked}, bus, chip, none);
+  for (int i = 0; i < 4; ++i) model_.step({false, false, 0, 0}, bus, chip, none);
+  exp_out_ = model_.outputs();
+  exp_ctrl_ = model_.step({true, false, kCtrl, 0}, bus, chip, none);
+  exp_status_ = model_.step({true, false, kStatus, 0}, bus, chip, none);
+  exp_cause_ = model_.peek(kCause);
+  // The specification states the read-back figure itself.
+  IW_CHECK(chk_, exp_ctrl_ == kCtrlReadback,
+           "reference model reads control 0x%08X after 0x3F; the specification says 0x37",
+           exp_ctrl_);
+  std::printf("model: control 0x%08X status 0x%08X cause 0x%08X dbgack %d intdis %d break %d "
+              "freeze %d\n",
+              exp_ctrl_, exp_status_, exp_cause_, exp_out_.dbgack, exp_out_.intdis,
+              exp_out_.brk, exp_out_.freeze);
+}
+
+// One IW_ line: its tag, then hexadecimal fields (OpenOCD prints drscan fields in hex).
+bool parse_fields(const std::string& output, const std::string& tag, size_t n_fields,
+                  std::vector<uint64_t>& fields, std::string& why) {
+  std::istringstream lines(output);
+  std::string line, found;
+  int hits = 0;
+  while (std::getline(lines, line)) {
+    size_t at = line.find(tag + " ");
+    if (at == std::string::npos && line.size() >= tag.size() &&
+        line.compare(line.size() - tag.size(), tag.size(), tag) == 0)
+      at = line.size() - tag.size();
+    if (at == std::string::npos) continue;
+    ++hits;
+    found = line.substr(at + tag.size());
+  }
+  if (hits != 1) {
+    why = hits == 0 ? "missing" : "printed " + std::to_string(hits) + " times";
+    return false;
+  }
+  std::istringstream words(found);
+  std::string word;
+  fields.clear();
+  while (words >> word) {
+    std::string digits = word;
+    if (digits.size() > 2 && digits[0] == '0' && (digits[1] == 'x' || digits[1] == 'X'))
+      digits = digits.substr(2);
+    if (digits.empty() || digits.size() > 16 ||
+        digits.find_first_not_of("0123456789abcdefABCDEF") != std::string::npos) {
+      why = "field '" + word + "' is not hexadecimal";
+      return false;
+    }
+    fields.push_back(std::strtoull(digits.c_str(), nullptr, 16));
+  }
+  if (fields.size() != n_fields) {
+    why = std::to_string(fields.size()) + " fields, expected " + std::to_string(n_fields);
+    return false;
+  }
+  return true;
+}
+
+void Bench::check_output() {
+  std::vector<uint64_t> f;
+  std::string why;
+  auto get = [&](const char* tag, size_t n) {
+    bool ok = parse_fields(output_, tag, n, f, why);
+    IW_CHECK(chk_, ok, "OpenOCD line %s: %s", tag, why.c_str());
+    return ok;
+  };
+  // A debug-chain capture: drscan prints data[31:0], then address echo[4:0], then READY.
+  auto capture = [&](const char* tag, uint32_t data, uint32_t addr, const char* what) {
+    if (!get(tag, 3)) return;
+    IW_CHECK(chk_, f[2] == 1, "%s: READY %llu, expected 1", what, (unsigned long long)f[2]);
+    IW_CHECK(chk_, f[1] == addr, "%s: address echo 0x%02llX, expected 0x%02X", what,
+             (unsigned long long)f[1], addr);
+    IW_CHECK(chk_, f[0] == data, "%s: data 0x%08llX, expected 0x%08X", what,
+             (unsigned long long)f[0], data);
+  };
+
+  if (get("IW_IDCODE", 1))
+    IW_CHECK(chk_, f[0] == kIdcode, "IDCODE 0x%08llX, expected 0x%08X", (unsigned long long)f[0],
+             kIdcode);
+  if (get("IW_SELECT", 1))
+    IW_CHECK(chk_, f[0] == jt::kSelCapture, "select capture 0x%llX, expected 0x%X",
+             (unsigned long long)f[0], jt::kSelCapture);
+  // Before any access: READY with address and data 0.
+  capture("IW_WRITE_CTRL", 0, 0, "capture of the worked example's write");
+  // After a write: READY, the write's address, data 0.
+  capture("IW_READ_CTRL", 0, kCtrl, "capture of the read of control");
+  // The read of control, carried by the next scan's capture.
+  capture("IW_READ_STATUS", exp_ctrl_, kCtrl, "control read back");
+  if (get("IW_READ_STATUS", 3))
+    IW_CHECK(chk_, (f[0] & kCtrlSbz) == 0, "control read back 0x%08llX has SBZ (bit 3) set",
+             (unsigned long long)f[0]);
+  capture("IW_LAST", exp_status_, kStatus, "status read back");
+
+  // OpenOCD's own account: no error, a clean exit.
+  std::istringstream lines(output_);
+  std::string line;
+  int errors = 0;
+  while (std::getline(lines, line))
+    if (line.rfind("Error", 0) == 0 || line.find("IW_EXEC_FAILED") != std::string::npos) {
+      if (++errors <= 5) chk_.fail("OpenOCD: %s", line.c_str());
+    }
+  chk_.count_check();
+  IW_CHECK(chk_, exit_status_ == 0, "OpenOCD exit status %d, expected 0", exit_status_);
+}
+
+int Bench::run() {
+  signal(SIGPIPE, SIG_IGN);
+  expected_from_model();
+  power_up();
+
+  int lsock = socket(AF_INET, SOCK_STREAM, 0);
+  sockaddr_in addr{};
+  addr.sin_family = AF_INET;
+  addr.sin_addr.s_addr = htonl(INADDR_LOOPBACK);
+  addr.sin_port = 0;
+  socklen_t alen = sizeof addr;
+  if (lsock < 0 || bind(lsock, (sockaddr*)&addr, sizeof addr) != 0 || listen(lsock, 1) != 0 ||
+      getsockname(lsock, (sockaddr*)&addr, &alen) != 0) {
+    chk_.fail("loopback socket: %s", std::strerror(errno));
+    return chk_.finish();
+  }
+  int port = ntohs(addr.sin_port);
+  std::printf("remote_bitbang on 127.0.0.1:%d\n", port);
+
+  bool started = start_openocd(port);
+  IW_CHECK(chk_, started, "OpenOCD did not start");
+  auto t0 = std::chrono::steady_clock::now();
+  double timeout_s = args_.real("timeout_s", 20.0);
+  int conn = -1;
+  bool connected = false, timed_out = false, child_done = !started;
+  std::string reply;
+  while (started) {
+    double elapsed =
+        std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+    if (elapsed > timeout_s) {
+      timed_out = true;
+      break;
+    }
+    if (wd_.expired()) break;
+    if (!child_done) {
+      int status;
+      if (waitpid(child_, &status, WNOHANG) == child_) {
+        exit_status_ = WIFEXITED(status) ? WEXITSTATUS(status) : 128 + WTERMSIG(status);
+        child_done = true;
+      }
+    }
+    // Done when OpenOCD has exited, its output is drained and its connection closed.
+    if (child_done && out_fd_ < 0 && conn < 0) break;
+    pollfd pfd[2];
+    int n = 0;
+    int sock_fd = conn >= 0 ? conn : (connected ? -1 : lsock);
+    if (sock_fd >= 0) pfd[n++] = {sock_fd, POLLIN, 0};
+    int out_index = -1;
+    if (out_fd_ >= 0) {
+      out_index = n;
+      pfd[n++] = {out_fd_, POLLIN, 0};
+    }
+    if (n == 0) {
+      usleep(2000);
+      continue;
+    }
+    poll(pfd, nfds_t(n), 50);
+    if (out_index >= 0 && (pfd[out_index].revents & (POLLIN | POLLHUP))) read_openocd_output();
+    if (sock_fd >= 0 && (pfd[0].revents & (POLLIN | POLLHUP | POLLERR))) {
+      if (sock_fd == lsock) {
+        conn = accept(lsock, nullptr, nullptr);
+        if (conn >= 0) {
+          connected = true;
+          close(lsock);
+          lsock = -1;
+        }
+        continue;
+      }
+      char buf[8192];
+      ssize_t got = recv(conn, buf, sizeof buf, 0);
+      if (got <= 0) {
+        close(conn);
+        conn = -1;
+        continue;
+      }
+      reply.clear();
+      bool open = true;
+      for (ssize_t i = 0; i < got && open && !wd_.expired(); ++i) open = serve(buf[i], reply);
+      size_t sent = 0;
+      while (sent < reply.size()) {
+        ssize_t w = send(conn, reply.data() + sent, reply.size() - sent, MSG_NOSIGNAL);
+        if (w <= 0) break;
+        sent += size_t(w);
+      }
+      if (!open) {
+        close(conn);
+        conn = -1;
+      }
+    }
+  }
+  if (lsock >= 0) close(lsock);
+  if (conn >= 0) close(conn);
+  // OpenOCD still running after a time-out or the watchdog: ask, then force.
+  if (!child_done && child_ > 0) {
+    kill(child_, SIGTERM);
+    int status = 0;
+    pid_t r = 0;
+    for (int i = 0; i < 100 && r == 0; ++i) {
+      usleep(10000);
+      r = waitpid(child_, &status, WNOHANG);
+    }
+    if (r == 0) {
+      kill(child_, SIGKILL);
+      waitpid(child_, &status, 0);
+      std::printf("openocd did not stop on SIGTERM; killed\n");
+    }
+  }
+  if (out_fd_ >= 0) {
+    read_openocd_output();
+    if (out_fd_ >= 0) close(out_fd_);
+  }
+  double wall = std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+
+  // Let any landing complete before the final pin checks.
+  advance_to(now_ps_ + 20 * kClkPs);
+
+  std::printf("---- OpenOCD output ----\n%s", output_.c_str());
+  if (!output_.empty() && output_.back() != '\n') std::printf("\n");
+  std::printf("---- end of OpenOCD output ----\n");
+  std::printf("TAP sequence:");
+  for (const auto& s : sequence_) std::printf(" [%s]", s.c_str());
+  std::printf("\n");
+
+  IW_CHECK(chk_, !timed_out, "time-out: OpenOCD not done after %g s", timeout_s);
+  IW_CHECK(chk_, !wd_.expired(), "cycle watchdog expired");
+  IW_CHECK(chk_, connected, "OpenOCD never connected");
+  IW_CHECK(chk_, quit_seen_, "OpenOCD never sent Quit");
+  IW_CHECK(chk_, reads_ > 0, "OpenOCD read no TDO bit");
+  IW_CHECK(chk_, trst_asserts_ >= 1, "the script's TRST_n pulse never reached the pins");
+  IW_CHECK(chk_, bad_letters_ == 0, "%llu unexpected letters", (unsigned long long)bad_letters_);
+  IW_CHECK(chk_, oe_mismatch_ == 0, "%llu TDO reads with tdo_oe_o not as the TAP state",
+           (unsigned long long)oe_mismatch_);
+  IW_CHECK(chk_, tck_half_min_ps_ >= kTckHalfMinPs,
+           "TCK half period %llu ps, shorter than 10 ns", (unsigned long long)tck_half_min_ps_);
+  check_output();
+
+  // The worked example at the pins, in this order.
+  const std::vector<std::string> expected = {
+      "IR SCAN_N", "SELECT 4 bits 0x2", "IR INTEST", "DEBUG 38 bits 1,00,0x0000003F",
+      "DEBUG 38 bits 0,00,0x00000000", "DEBUG 38 bits 0,01,0x00000000",
+      "DEBUG 38 bits 0,00,0x00000000"};
+  IW_CHECK(chk_, sequence_ == expected,
+           "the TAP traffic is not IR SCAN_N, select 2, IR INTEST, the frame 1, 00000, "
+           "0x0000003F and the three reads (%zu steps seen)",
+           sequence_.size());
+  IW_CHECK(chk_, write_launched_, "the worked example's write never reached Update-DR");
+  IW_CHECK(chk_, landing_ >= 1 && landing_ <= kLandingBudget,
+           "dbgack_o rose %d clocks after the write's Update-DR fall, budget %d", landing_,
+           kLandingBudget);
+  chk_.count_check();  // pins before the write
+  chk_.count_check();  // pins after the write
+  chk_.count_check();  // monitor_irq_o
+  chk_.count_check();  // spi_miso_oe_o
+  IW_CHECK(chk_, bool(dut_->dbgack_o) == exp_out_.dbgack && bool(dut_->intdis_o) == exp_out_.intdis,
+           "at the end: dbgack_o %d intdis_o %d, expected %d %d (DBGACK, INTDIS of 0x3F)",
+           dut_->dbgack_o, dut_->intdis_o, exp_out_.dbgack, exp_out_.intdis);
+
+  std::printf("MEASURE dbgack_landing=%d\n", landing_);
+  std::printf("MEASURE tck_half_min_ps=%llu\n", (unsigned long long)tck_half_min_ps_);
+  std::printf("MEASURE cycles=%llu\n", (unsigned long long)cycles_);
+  std::printf("MEASURE bitbang_writes=%llu reads=%llu resets=%llu trst=%llu blinks=%llu\n",
+              (unsigned long long)writes_, (unsigned long long)reads_,
+              (unsigned long long)resets_, (unsigned long long)trst_asserts_,
+              (unsigned long long)blinks_);
+  std::printf("MEASURE wall_s=%.2f\n", wall);
+  return chk_.finish();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  return bench.run();
+}
