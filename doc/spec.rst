@@ -468,9 +468,14 @@ SPI frame reset              async reset    system          SCLK flops, released
 ============================ ============== =============== ===============================
 
 Only the synchronizer wrappers (``iw_sync``, ``iw_rst_sync``) hold synchronizer
-flops. The SDC puts the three clocks in asynchronous groups and bounds every
-payload and quasi-static path with ``set_max_delay -datapath_only`` of one system
-period. In simulation, the plusarg ``+iw_sync_jitter`` makes ``iw_sync`` add a
+flops. The SDC (``constraints/imp_watch.sdc``) puts the three clocks in
+asynchronous groups that still time the paths given an exception
+(``-allow_paths``), and bounds every payload and quasi-static path, every
+synchronizer input and the SPI response to ``spi_miso_o`` by one system period on
+the data path alone (``set_max_delay -ignore_clock_latency`` with no hold check,
+OpenSTA's form of ``-datapath_only``). ``make sta`` fails on a crossing with no
+bound. The frame reset's release is a false path: it happens only while CS_n is
+high and SCLK idle. In simulation, the plusarg ``+iw_sync_jitter`` makes ``iw_sync`` add a
 random extra cycle to each bit on each change, so that a multi-bit value crossing
 through independent synchronizers would tear in the tests.
 

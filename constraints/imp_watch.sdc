@@ -1,0 +1,141 @@
+# imp-watch timing constraints, in picoseconds (ASAP7): three mutually asynchronous
+# clocks, port delays as shares of each port's clock period, and a one-system-period
+# bound on every clock-domain crossing listed in the specification, section "Crossings".
+
+# The figures are in picoseconds and femtofarads; a library in other units is reported.
+set_units -time ps -capacitance fF
+
+set iw_clk_period  2000
+set iw_tck_period  20000
+set iw_sclk_period 40000
+
+# Crossing registers are found by instance and name, and the instance names are those of
+# the RTL. Synthesis names a flop after its register (NAME_q) or after the unit output it
+# drives (NAME_o), so each register is given by both stems. The patterns match a flat
+# netlist, where a flop's name is its instance path. A register that matches nothing is
+# an error: a renamed register must not silently lose its constraint.
+proc iw_regs {instance args} {
+  set patterns {}
+  foreach stem $args {
+    lappend patterns "${instance}?${stem}*"
+  }
+  set cells [get_cells -quiet $patterns]
+  if {[llength $cells] == 0} {
+    error "imp_watch.sdc: no register matches $patterns"
+  }
+  return $cells
+}
+
+# set_max_delay -datapath_only, as OpenSTA spells it: a bound on the data path alone
+# (-ignore_clock_latency), with no hold check, since the two clocks have no fixed edges.
+# Each bound is also listed in iw_crossing_bounds, so that a timing check can show that
+# every one of them is in force.
+set iw_crossing_bounds {}
+proc iw_max_delay_datapath_only {delay from to} {
+  set_max_delay -ignore_clock_latency $delay -from $from -to $to
+  set_false_path -hold -from $from -to $to
+  lappend ::iw_crossing_bounds [list $from $to]
+}
+
+# ---- Clocks ----------------------------------------------------------------------------
+create_clock -name clk_i -period $iw_clk_period [get_ports clk_i]
+create_clock -name tck_i -period $iw_tck_period [get_ports tck_i]
+create_clock -name spi_sclk_i -period $iw_sclk_period [get_ports spi_sclk_i]
+
+# Mutually asynchronous. -allow_paths keeps the paths between the groups in the analysis:
+# without it the groups cut every crossing and the bounds below are never checked. Each
+# crossing therefore has its own exception below; any crossing without one is an error
+# of these constraints (the timing check reports it as an uncovered crossing).
+set_clock_groups -asynchronous -allow_paths \
+    -group [get_clocks clk_i] -group [get_clocks tck_i] -group [get_clocks spi_sclk_i]
+
+# ---- Ports -----------------------------------------------------------------------------
+# Ports are driven by a small on-chip buffer and drive about four gate inputs (2 fF), as
+# a block inside the chip sees them.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 2.0 [all_outputs]
+
+# System ports are launched and captured by the chip's flops on clk_i: 40% of the period
+# for the far flop's clock-to-output (or setup) and the wire, 60% left to imp-watch.
+set iw_sys_io_delay [expr {0.4 * $iw_clk_period}]
+set iw_sys_inputs [get_ports {bus_valid_i bus_addr_i* bus_data_i* bus_ctrl_i* \
+    bus_extern_i* mbox_h2c_ready_i mbox_c2h_data_i* mbox_c2h_valid_i}]
+set iw_sys_outputs [get_ports {break_o freeze_o dbgack_o intdis_o monitor_irq_o \
+    mbox_h2c_data_o* mbox_h2c_valid_o mbox_c2h_ready_o}]
+set_input_delay -clock clk_i $iw_sys_io_delay $iw_sys_inputs
+set_output_delay -clock clk_i $iw_sys_io_delay $iw_sys_outputs
+
+# The probe drives TMS and TDI on falling TCK (IEEE 1149.1) and samples TDO on rising TCK;
+# 25% of the period each way for the probe's clock-to-output or setup and the cable,
+# leaving a quarter period on chip between a falling edge and the next rising one.
+set iw_tck_io_delay [expr {0.25 * $iw_tck_period}]
+set_input_delay -clock tck_i -clock_fall $iw_tck_io_delay [get_ports {tms_i tdi_i}]
+set_output_delay -clock tck_i $iw_tck_io_delay [get_ports {tdo_o tdo_oe_o}]
+
+# The mode-0 master drives MOSI and CS_n on falling SCLK (CS_n half a period before the
+# first rising edge) and samples MISO on rising SCLK; 20% of the period each way, so that
+# the CS_n-to-MISO-enable feedthrough (falling edge to the next rising one) keeps 10%.
+set iw_sclk_io_delay [expr {0.2 * $iw_sclk_period}]
+set_input_delay -clock spi_sclk_i -clock_fall $iw_sclk_io_delay \
+    [get_ports {spi_mosi_i spi_cs_ni}]
+set_output_delay -clock spi_sclk_i $iw_sclk_io_delay \
+    [get_ports {spi_miso_o spi_miso_oe_o}]
+
+# ---- Crossing registers ----------------------------------------------------------------
+# TCK side: the request channel's payload and req, the TAP's access window.
+set iw_jc_payload [iw_regs u_jchan_tck jc_payload_q jc_payload_o]
+set iw_jc_req     [iw_regs u_jchan_tck jc_req_q jc_req_o]
+set iw_tr_window  [iw_regs u_tap_regs tr_window_q tr_window_o]
+# System side: the JTAG response and ack, the SPI response and frame reset.
+set iw_js_rsp     [iw_regs u_jchan_sys js_rsp_q js_rsp_o]
+set iw_js_ack     [iw_regs u_jchan_sys js_ack_q jc_ack_o]
+set iw_sp_rsp     [iw_regs u_spi_port sp_rsp_q sp_rsp_o]
+set iw_sp_frst    [iw_regs u_spi_port sp_frame_rst_q spi_frame_rst_no]
+# SCLK side: the frame, its bit count and the MISO bit index.
+set iw_ss_frame   [iw_regs u_spi_shift ss_frame_q ss_frame_o]
+set iw_ss_count   [iw_regs u_spi_shift ss_count_q ss_count_o]
+set iw_ss_index   [iw_regs u_spi_shift ss_index_q]
+
+# ---- Asynchronous resets ---------------------------------------------------------------
+# The reset pins get a delay only so that every input has one; no path from them is timed.
+set_input_delay -clock clk_i $iw_sys_io_delay [get_ports rst_ni]
+set_input_delay -clock tck_i -clock_fall $iw_tck_io_delay [get_ports trst_ni]
+# rst_ni asserts asynchronously and reaches only the reset synchronizers (clk_i and the
+# TCK channel), whose two flops absorb a release near an edge and time the release.
+set_false_path -from [get_ports rst_ni]
+# TRST_n is released slowly against TCK with TMS high, so the TAP stays in
+# Test-Logic-Reset across the release (IEEE 1149.1 use); no release timing applies.
+set_false_path -from [get_ports trst_ni]
+# The synchronized resets (system, TCK channel) are released on an edge of the clock they
+# serve and keep their recovery and removal checks; they need no exception.
+# The SCLK frame reset is released only while CS_n is high and SCLK idles low (mode 0),
+# so no SCLK edge meets its release (specification, "Clocks and resets").
+set_false_path -from $iw_sp_frst -to [concat $iw_ss_count $iw_ss_index]
+
+# ---- Quasi-static crossings: one system period, data path only -------------------------
+# JTAG payload: written with req on falling TCK and unchanged until the handshake is idle.
+iw_max_delay_datapath_only $iw_clk_period $iw_jc_payload [get_clocks clk_i]
+# JTAG response: written on the access edge, read at Capture-DR only when READY shows it.
+iw_max_delay_datapath_only $iw_clk_period $iw_js_rsp [get_clocks tck_i]
+# SPI frame: shifted on SCLK, read by the system side at the commit, while CS_n is high.
+iw_max_delay_datapath_only $iw_clk_period $iw_ss_frame [get_clocks clk_i]
+# SPI bit count: read with the frame at the commit, while CS_n is high.
+iw_max_delay_datapath_only $iw_clk_period $iw_ss_count [get_clocks clk_i]
+# SPI response: written at the commit, static for the whole next frame. OpenSTA counts
+# the port's output delay in a bound to a port, so it is added back: one period on chip.
+iw_max_delay_datapath_only [expr {$iw_clk_period + $iw_sclk_io_delay}] $iw_sp_rsp \
+    [get_ports spi_miso_o]
+
+# ---- Synchronizer inputs: one system period, data path only ----------------------------
+# The latency budget in "Crossings" counts the first synchronizer sample at the first or
+# second system edge after the event, which needs each wire shorter than a system period.
+# JTAG req into the system-side synchronizer.
+iw_max_delay_datapath_only $iw_clk_period $iw_jc_req [get_clocks clk_i]
+# TAP access window into the system-side synchronizer.
+iw_max_delay_datapath_only $iw_clk_period $iw_tr_window [get_clocks clk_i]
+# System ack into the TCK-side synchronizer.
+iw_max_delay_datapath_only $iw_clk_period $iw_js_ack [get_clocks tck_i]
+# CS_n pin into the system-side synchronizer; the pin's input delay is added back as for
+# MISO, leaving one system period on chip.
+iw_max_delay_datapath_only [expr {$iw_clk_period + $iw_sclk_io_delay}] \
+    [get_ports spi_cs_ni] [get_clocks clk_i]
