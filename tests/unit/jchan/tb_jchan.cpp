@@ -1,7 +1,8 @@
 // JTAG request channel test: iw_jchan_tck and iw_jchan_sys driven by a model of the
 // TAP's Update-DR outputs and a register file model, on asynchronous clocks, checked
 // against the specification's request channel (doc/spec.rst, "Crossings", "JTAG request
-// channel", "Debug chain frame", "Clocks and resets" and "Bad input").
+// channel", "Debug chain frame", "Clocks and resets" and "Bad input"). TRST_n is applied
+// as it reaches the channel's inputs: the window and the Update-DR decodes fall at once.
 #include <cinttypes>
 #include <map>
 #include <memory>
@@ -46,7 +47,9 @@ struct Event {
   bool mandatory;
 };
 
-enum TapState { kRunIdle, kSelectDr, kCaptureDr, kShiftDr, kExit1Dr, kUpdateDr };
+// kTrst: TRST_n low, or released and waiting for the next rising TCK edge (the TAP then
+// leaves Test-Logic-Reset for Run-Test/Idle).
+enum TapState { kRunIdle, kSelectDr, kCaptureDr, kShiftDr, kExit1Dr, kUpdateDr, kTrst };
 enum ScanKind { kScanAccess, kScanLenDebug, kScanLenSelect };
 
 class Bench {
@@ -78,6 +81,7 @@ class Bench {
     reset_every_ps_ = args_.num("reset_every", 0);
     p_reset_hit_ = args_.real("p_reset_hit", 0.0);
     check_rti1_ready_ = args_.num("check_rti1_ready", 0) != 0;
+    p_trst_ = args_.real("p_trst", 0.0);
     for (auto& word : mem_) word = static_cast<uint32_t>(rng_.bits(32));
   }
 
@@ -107,6 +111,11 @@ class Bench {
   void tck_fall();
   void sys_rise();
   void tick();
+  void apply_trst();
+  void maybe_schedule_trst(uint64_t from_ps, uint64_t span_ps, double p) {
+    if (p_trst_ <= 0 || draining_ || trst_at_ps_ != kNever || state_ == kTrst) return;
+    if (rng_.chance(p)) trst_at_ps_ = from_ps + rng_.range(0, span_ps);
+  }
   void add_event(std::vector<Event>& list, bool mandatory) {
     list.push_back({tck_falls_, mandatory});
   }
@@ -127,6 +136,7 @@ class Bench {
   double p_rti0_, p_len_, p_short_, p_rogue_, p_tck_stop_, p_reset_hit_;
   uint64_t reset_every_ps_;
   bool check_rti1_ready_;
+  double p_trst_ = 0.0;
 
   // TAP model.
   TapState state_ = kRunIdle;
@@ -170,6 +180,10 @@ class Bench {
   uint64_t next_reset_ps_ = kNever;
   uint64_t reset_release_ps_ = kNever;
   uint64_t tck_restart_ps_ = kNever;
+  uint64_t trst_at_ps_ = kNever;
+  uint64_t trst_release_ps_ = kNever;
+  bool trst_low_ = false;
+  bool update_fall_pending_ = false;  // in Update-DR, its falling edge still to come
 
   // Figures.
   uint64_t landing_worst_ = 0;
@@ -178,7 +192,34 @@ class Bench {
   uint64_t n_event_only_ = 0, n_tck_stops_ = 0, n_resets_ = 0, n_reset_mid_ = 0;
   uint64_t n_dropped_ = 0, n_rti1_checked_ = 0, n_rsp_checked_ = 0, n_window_checks_ = 0;
   uint64_t n_done_tck_stopped_ = 0;
+  uint64_t n_trst_ = 0, n_trst_cancel_launch_ = 0, n_trst_in_flight_ = 0, n_trst_mid_shift_ = 0;
+  uint64_t n_record_moving_ = 0;
 };
+
+// TRST_n as it reaches the channel's inputs: asynchronously, the TAP is in
+// Test-Logic-Reset, so the window and the Update-DR decodes fall; the debug chain's
+// shift register is not reset. A launch not yet sampled by its falling edge is lost
+// (the debugger repeats the scan); a request already launched completes once.
+void Bench::apply_trst() {
+  ++n_trst_;
+  if (state_ == kUpdateDr && top_->tr_launch_i) {
+    if (update_fall_pending_) ++n_trst_cancel_launch_;
+    else if (kind_ == kScanAccess) target_ = new_target();  // sampled: the debugger moves on
+  }
+  if (state_ == kShiftDr) ++n_trst_mid_shift_;
+  if (cur_valid_ && !cur_.done()) ++n_trst_in_flight_;
+  state_ = kTrst;
+  trst_low_ = true;
+  update_fall_pending_ = false;
+  rti1_candidate_ = false;
+  captured_ready_ = false;
+  top_->tr_window_i = 0;
+  top_->tr_launch_i = 0;
+  top_->tr_overrun_i = 0;
+  top_->tr_len_err_i = 0;
+  settle();
+  trst_release_ps_ = sched_.now() + rng_.range(500, 3 * tck_period_);
+}
 
 void Bench::plan_scan() {
   if (draining_) {
@@ -247,6 +288,9 @@ void Bench::tck_rise() {
       record_ = ((uint64_t)captured_ready_ << 37) | (captured_ready_ ? rsp : 0);
       next = shifts_planned_ == 0 ? kExit1Dr : kShiftDr;
       shifted_ = 0;
+      // TRST_n somewhere in the shift that follows.
+      if (shifts_planned_ > 0)
+        maybe_schedule_trst(sched_.now(), shifts_planned_ * tck_period_, p_trst_ * 0.3);
       break;
     }
     case kShiftDr: {
@@ -266,6 +310,16 @@ void Bench::tck_rise() {
       plan_scan();
       next = rti_planned_ == 0 && !draining_ ? kSelectDr : kRunIdle;
       break;
+    case kTrst:
+      window = false;
+      if (!trst_low_) {
+        // Test-Logic-Reset to Run-Test/Idle; the scan whose launch was lost is repeated
+        // with the same record.
+        plan_scan();
+        if (rti_left_ == 0) rti_left_ = 1;
+        next = kRunIdle;
+      }
+      break;
   }
   top_->tck_i = 1;
   settle();
@@ -276,6 +330,9 @@ void Bench::tck_rise() {
   top_->tr_overrun_i = 0;
   top_->tr_len_err_i = 0;
   if (state_ == kUpdateDr) {
+    update_fall_pending_ = true;
+    // TRST_n between this rising edge and the falling edge that would sample it.
+    maybe_schedule_trst(sched_.now(), tck_period_ / 4, p_trst_ * 0.4);
     if (kind_ == kScanAccess) {
       // A short scan stands for a 38-bit one; only the unit's inputs matter here.
       if (short_scan_) record_ = target_;
@@ -319,6 +376,7 @@ void Bench::tck_fall() {
   const bool def_free = !req_before && (ack_hist_ & 0xF) == 0 && !shadow;
   const bool def_busy = req_before || (ack_hist_ & 0xF) == 0xF;
   const bool is_update = state_ == kUpdateDr;
+  update_fall_pending_ = false;
 
   top_->tck_i = 0;
   settle();
@@ -403,6 +461,8 @@ void Bench::tck_fall() {
     in_handshake_ = true;
     last_payload_ = pay;
     last_launch_fall_ = tck_falls_;
+    // TRST_n at a random point of this handshake.
+    maybe_schedule_trst(sched_.now(), 12 * sys_period_, p_trst_ * 0.3);
     // Reset at a random point of this handshake.
     if (top_->rst_ni && !draining_ && reset_release_ps_ == kNever && rng_.chance(p_reset_hit_))
       next_reset_ps_ = sched_.now() + rng_.range(0, 12 * sys_period_);
@@ -464,6 +524,9 @@ void Bench::sys_rise() {
                  write == exp_write && addr == exp_addr && (!write || wdata == exp_data),
                  "access w=%d a=%02x d=%08x, record %010" PRIx64, write, addr, wdata,
                  cur_.record);
+        // The TAP's shift register may already hold the next scan's bits: a payload
+        // that is not held for the handshake would show them, mixed with this one's.
+        if (((uint64_t)top_->tr_record_i & kRecMask) != cur_.record) ++n_record_moving_;
         const uint64_t landing = sys_edges_ - cur_.launch_sys_edge;
         if (cur_.launch_sys_edge >= sys_release_edge_ + 2) {
           if (landing > landing_worst_) landing_worst_ = landing;
@@ -527,6 +590,14 @@ void Bench::sys_rise() {
 // Timed actions: reset at random points and TCK restarts.
 void Bench::tick() {
   const uint64_t now = sched_.now();
+  if (trst_at_ps_ <= now) {
+    trst_at_ps_ = kNever;
+    apply_trst();
+  }
+  if (trst_low_ && trst_release_ps_ <= now) {
+    trst_low_ = false;
+    trst_release_ps_ = kNever;
+  }
   if (tck_restart_ps_ <= now && !sched_.running(tck_)) {
     sched_.start(tck_, tck_period_ / 2);
     tck_restart_ps_ = kNever;
@@ -633,6 +704,12 @@ int Bench::finish() {
               n_access_, n_reads_, n_ready0_, n_launch_in_flight_, n_len_events_, n_len_pulses_,
               n_ovr_events_, n_ovr_pulses_, n_event_only_, n_tck_stops_, n_done_tck_stopped_,
               n_resets_, n_reset_mid_, n_rti1_checked_, n_rsp_checked_);
+  std::printf("INFO jchan: %" PRIu64 " accesses while the TAP's record differed from the launched "
+              "one (payload held), %" PRIu64 " TRST_n assertions: %" PRIu64
+              " before a launch's falling edge (launch lost, scan repeated), %" PRIu64
+              " mid-shift, %" PRIu64 " with a request outstanding\n",
+              n_record_moving_, n_trst_, n_trst_cancel_launch_, n_trst_mid_shift_,
+              n_trst_in_flight_);
   std::printf("MEASURE jtag_landing_worst=%" PRIu64 "\n", landing_worst_);
   std::printf("MEASURE jtag_ready0_per_access=%.2f\n",
               n_access_ ? (double)n_ready0_ / (double)n_access_ : 0.0);
@@ -648,6 +725,13 @@ int Bench::finish() {
     IW_CHECK(chk_, n_reset_mid_ > 0, "no reset hit a request in flight");
   if (check_rti1_ready_) IW_CHECK(chk_, n_rti1_checked_ > 0, "READY after one idle TCK not checked");
   if (args_.has("expect_ready0")) IW_CHECK(chk_, n_ready0_ > 0, "no READY=0 capture");
+  if (args_.has("expect_record_moving"))
+    IW_CHECK(chk_, n_record_moving_ > 0, "no access while the TAP's record had moved on");
+  if (p_trst_ > 0) {
+    IW_CHECK(chk_, n_trst_cancel_launch_ > 0, "no TRST_n between a launch's rising and falling edge");
+    IW_CHECK(chk_, n_trst_mid_shift_ > 0, "no TRST_n mid-shift");
+    IW_CHECK(chk_, n_trst_in_flight_ > 0, "no TRST_n with a request outstanding");
+  }
   top_->final();
   IW_CHECK(chk_, context_->errorCount() == 0, "%d assertion failures in the bound checkers",
            context_->errorCount());

@@ -53,6 +53,8 @@ struct Model {
   uint32_t h2c_data = 0;
   uint32_t c2h_data = 0;
   bool hit[kCoverCount] = {};
+  // Words passed each way (their data is compared on every clock while held).
+  uint64_t n_push = 0, n_take = 0, n_chip_in = 0, n_pop = 0, n_overflow = 0, n_empty_read = 0;
 
   void reset() { h2c_full = c2h_full = overflow = empty_read = false; }
 
@@ -68,6 +70,12 @@ struct Model {
     bool pop_ok = in.pop && c2h_full;
     bool empty_set = in.pop && !c2h_full;
 
+    n_push += push_ok;
+    n_take += take;
+    n_chip_in += chip_in;
+    n_pop += pop_ok;
+    n_overflow += overflow_set;
+    n_empty_read += empty_set;
     if (push_ok) hit[kPushOk] = true;
     if (take) hit[kTake] = true;
     if (overflow_set) hit[kOverflow] = true;
@@ -394,6 +402,11 @@ class Bench {
       covered += model_.hit[c];
       if (!model_.hit[c]) checker_.fail("cover point not reached: %s", kCoverName[c]);
     }
+    std::printf("INFO mailbox: host-to-chip %llu words pushed, %llu taken by the chip; chip-to-host "
+                "%llu words taken, %llu popped by the host; %llu overflows, %llu empty reads\n",
+                (unsigned long long)model_.n_push, (unsigned long long)model_.n_take,
+                (unsigned long long)model_.n_chip_in, (unsigned long long)model_.n_pop,
+                (unsigned long long)model_.n_overflow, (unsigned long long)model_.n_empty_read);
     std::printf("MEASURE mbox_cover=%d/%d\n", covered, (int)kCoverCount);
     IW_CHECK(checker_, !ctx_->gotError(), "a bound checker assertion failed (see above)");
     return checker_.finish();

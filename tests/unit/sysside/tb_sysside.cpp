@@ -17,6 +17,13 @@
 
 namespace {
 
+// A check of a W1C or sticky bit, counted for the run's figures.
+#define W1C_CHECK(cond, ...)                 \
+  do {                                       \
+    ++n_w1c_checks_;                         \
+    IW_CHECK(check_, cond, __VA_ARGS__);     \
+  } while (0)
+
 using iw::reg::wp;
 namespace reg = iw::reg;
 
@@ -66,6 +73,8 @@ class Bench {
     cycles_ = args_.num("cycles", 20000);
     trace_ = args_.has("trace");
     overlap_ = args_.has("overlap");
+    // Clocks with CS_n high before the commit, beyond the first: 0 to this many.
+    commit_wait_max_ = args_.num("commit_wait_max", 1);
     dog_ = std::make_unique<iw::Watchdog>(check_, args_.num("watchdog", cycles_ * 20 + 200000));
   }
 
@@ -434,7 +443,8 @@ class Bench {
         }
         d_.sp_frame_active = false;
         a.state = 3;
-        a.count = rng_.range(0, 1);
+        a.count = rng_.range(0, commit_wait_max_);
+        if (a.count > 1) ++n_late_commits_;
         break;
       case 3:  // CS_n seen high, commit on the edge after
         d_.sp_frame_active = false;
@@ -659,6 +669,11 @@ class Bench {
              expect);
   }
 
+  void w1c_expect_read(uint32_t addr, uint32_t expect, const char* what) {
+    ++n_w1c_checks_;
+    expect_read(addr, expect, what);
+  }
+
   void expect_pins(bool brk, bool freeze, bool irq, const char* what) {
     IW_CHECK(check_, dut_->break_o == brk && dut_->freeze_o == freeze && dut_->monitor_irq_o == irq,
              "%s: break %d freeze %d irq %d, expected %d %d %d", what, dut_->break_o, dut_->freeze_o,
@@ -693,6 +708,7 @@ class Bench {
         if (a == reg::kStatus) expect = reg::kStatIfen;  // IFEN = NOT intdis_o
         if (a == reg::kIdent) expect = reg::kIdentVersion | (uint32_t(cfg_.num_wp) << reg::kIdentNumWpLsb);
         expect_read(a, expect, "reset value", Port(port));
+        ++n_reset_reads_;
       }
     expect_read(reg::kMboxData, 0, "mailbox data, empty");
     expect_read(reg::kMboxCtrl, reg::kMbC2hEmptyRead, "C2H_EMPTY_READ after reading an empty mailbox");
@@ -731,7 +747,13 @@ class Bench {
         // Leave the core quiet: no halt, watchpoints off.
         if (model_->peek(reg::kCtrl) != 0) write(reg::kCtrl, 0);
         if (model_->peek(reg::kCause) != 0) write(reg::kCause, all_causes());
+        ++n_pattern_addrs_;
       }
+    std::printf("INFO sysside regs: %llu reset-value reads (every address but the mailbox data register, both hosts), %llu W1C and "
+                "sticky-bit checks, %llu address/pattern write-read pairs against the model\n",
+                (unsigned long long)n_reset_reads_, (unsigned long long)n_w1c_checks_,
+                (unsigned long long)n_pattern_addrs_);
+    cover(n_reset_reads_ == 62 && n_pattern_addrs_ == 96, "every register's reset value and access type");
   }
 
   void w1c_status() {
@@ -741,19 +763,19 @@ class Bench {
       for (int variant = 0; variant < 2; ++variant) {
         make_status_event(bit, kAnyPort);
         ticks(2);
-        IW_CHECK(check_, (read(reg::kStatus) >> bit) & 1u, "status bit %d not set by its event", bit);
+        W1C_CHECK((read(reg::kStatus) >> bit) & 1u, "status bit %d not set by its event", bit);
         write(reg::kStatus, ~(1u << bit) & 0xFFu);  // zeros leave it
-        IW_CHECK(check_, (read(reg::kStatus) >> bit) & 1u, "status bit %d cleared by a 0", bit);
+        W1C_CHECK((read(reg::kStatus) >> bit) & 1u, "status bit %d cleared by a 0", bit);
         if (variant == 0) {
           write(reg::kStatus, 1u << bit);
-          IW_CHECK(check_, !((read(reg::kStatus) >> bit) & 1u), "status bit %d not cleared by W1C", bit);
+          W1C_CHECK(!((read(reg::kStatus) >> bit) & 1u), "status bit %d not cleared by W1C", bit);
         } else {
           // Event on the same edge as the clear: the event wins.
           w1c_status_with_event(bit);
-          IW_CHECK(check_, (read(reg::kStatus) >> bit) & 1u, "status bit %d: clear won over its event", bit);
+          W1C_CHECK((read(reg::kStatus) >> bit) & 1u, "status bit %d: clear won over its event", bit);
           ++cov_set_wins_;
           write(reg::kStatus, 0xF0);
-          IW_CHECK(check_, (read(reg::kStatus) & 0xF0u) == 0, "status bits not cleared by 0xF0");
+          W1C_CHECK((read(reg::kStatus) & 0xF0u) == 0, "status bits not cleared by 0xF0");
         }
       }
     }
@@ -819,29 +841,29 @@ class Bench {
     // REQ stays set while DBGRQ is 1, whatever is written to it.
     write(reg::kCtrl, reg::kCtrlDbgrq);
     write(reg::kCause, 1u << reg::kCauseReqBit);
-    IW_CHECK(check_, (read(reg::kCause) >> reg::kCauseReqBit) & 1u, "REQ cleared while DBGRQ is 1");
+    W1C_CHECK((read(reg::kCause) >> reg::kCauseReqBit) & 1u, "REQ cleared while DBGRQ is 1");
     write(reg::kCtrl, 0);
-    IW_CHECK(check_, (read(reg::kCause) >> reg::kCauseReqBit) & 1u, "REQ cleared by DBGRQ = 0 alone");
+    W1C_CHECK((read(reg::kCause) >> reg::kCauseReqBit) & 1u, "REQ cleared by DBGRQ = 0 alone");
     write(reg::kCause, ~(1u << reg::kCauseReqBit));  // zeros leave it
-    IW_CHECK(check_, (read(reg::kCause) >> reg::kCauseReqBit) & 1u, "REQ cleared by a 0");
+    W1C_CHECK((read(reg::kCause) >> reg::kCauseReqBit) & 1u, "REQ cleared by a 0");
     write(reg::kCause, 1u << reg::kCauseReqBit);
-    IW_CHECK(check_, read(reg::kCause) == 0, "REQ not cleared by W1C");
+    W1C_CHECK(read(reg::kCause) == 0, "REQ not cleared by W1C");
     // A WP bit and a MON bit set by hits; each cleared only by its own 1.
     uint32_t target = uint32_t(rng_.bits(32)) & amask();
     arm_example(0, target);
     iw::BusPins hit{true, target, 0, 0x09, 0};
     bus_cycle(hit);
     ticks(2);
-    IW_CHECK(check_, read(reg::kCause) == 1u, "WP0 not set by a hit");
+    W1C_CHECK(read(reg::kCause) == 1u, "WP0 not set by a hit");
     write(reg::kCause, all_causes() & ~1u);
-    IW_CHECK(check_, read(reg::kCause) == 1u, "WP0 cleared by a 0");
+    W1C_CHECK(read(reg::kCause) == 1u, "WP0 cleared by a 0");
     write(reg::kCause, 1u);
-    IW_CHECK(check_, read(reg::kCause) == 0, "WP0 not cleared by W1C");
+    W1C_CHECK(read(reg::kCause) == 0, "WP0 not cleared by W1C");
     // Monitor event on the edge of its clear: the event wins.
     write(reg::kCtrl, reg::kCtrlMonEn);
     bus_cycle(hit);
     ticks(2);
-    IW_CHECK(check_, read(reg::kCause) == (1u << reg::kCauseMonLsb), "MON0 not set by a monitor hit");
+    W1C_CHECK(read(reg::kCause) == (1u << reg::kCauseMonLsb), "MON0 not set by a monitor hit");
     // The clear lands on edge N+1 of a cycle sampled at N.
     prepare_landing(pick(kAnyPort), true, reg::kCause, 1u << reg::kCauseMonLsb);
     forced_ = false;
@@ -854,11 +876,11 @@ class Bench {
     forced_ = true;
     tick();  // edge N+1: the clear and the event
     hold_jtag_ = hold_spi_ = false;
-    IW_CHECK(check_, forced_req_.done, "clear of MON0 not performed");
-    IW_CHECK(check_, read(reg::kCause) == (1u << reg::kCauseMonLsb), "MON0: clear won over its event");
+    W1C_CHECK(forced_req_.done, "clear of MON0 not performed");
+    W1C_CHECK(read(reg::kCause) == (1u << reg::kCauseMonLsb), "MON0: clear won over its event");
     ++cov_set_wins_;
     write(reg::kCause, all_causes());
-    IW_CHECK(check_, read(reg::kCause) == 0, "MON0 not cleared by W1C");
+    W1C_CHECK(read(reg::kCause) == 0, "MON0 not cleared by W1C");
     write(reg::kCtrl, 0);
     write(wp(0, reg::kCtrlValue), 0);
   }
@@ -869,14 +891,14 @@ class Bench {
     write(reg::kMboxData, 0x11111111u);
     write(reg::kMboxData, 0x22222222u);
     read(reg::kMboxData);
-    expect_read(reg::kMboxCtrl, reg::kMbH2cFull | reg::kMbH2cOverflow | reg::kMbC2hEmptyRead, "mailbox flags");
+    w1c_expect_read(reg::kMboxCtrl, reg::kMbH2cFull | reg::kMbH2cOverflow | reg::kMbC2hEmptyRead, "mailbox flags");
     write(reg::kMboxCtrl, 0x3u);  // bits 1:0 are read-only, nothing cleared
-    expect_read(reg::kMboxCtrl, reg::kMbH2cFull | reg::kMbH2cOverflow | reg::kMbC2hEmptyRead,
+    w1c_expect_read(reg::kMboxCtrl, reg::kMbH2cFull | reg::kMbH2cOverflow | reg::kMbC2hEmptyRead,
                 "mailbox flags after writing their RO bits");
     write(reg::kMboxCtrl, reg::kMbH2cOverflow);
-    expect_read(reg::kMboxCtrl, reg::kMbH2cFull | reg::kMbC2hEmptyRead, "H2C_OVERFLOW cleared");
+    w1c_expect_read(reg::kMboxCtrl, reg::kMbH2cFull | reg::kMbC2hEmptyRead, "H2C_OVERFLOW cleared");
     write(reg::kMboxCtrl, reg::kMbC2hEmptyRead);
-    expect_read(reg::kMboxCtrl, reg::kMbH2cFull, "C2H_EMPTY_READ cleared");
+    w1c_expect_read(reg::kMboxCtrl, reg::kMbH2cFull, "C2H_EMPTY_READ cleared");
     IW_CHECK(check_, dut_->mbox_h2c_valid_o && dut_->mbox_h2c_data_o == 0x11111111u,
              "first host word not offered to the chip");
     // The chip takes it; then offers one word, which the host pops.
@@ -887,9 +909,9 @@ class Bench {
     tick();
     d_.chip = iw::ChipPins{false, false, 0};
     chip_hold_ = false;
-    expect_read(reg::kMboxCtrl, reg::kMbC2hFull, "chip word waiting, host word taken");
-    expect_read(reg::kMboxData, 0xC0FFEE00u, "chip word");
-    expect_read(reg::kMboxCtrl, 0, "mailbox empty");
+    w1c_expect_read(reg::kMboxCtrl, reg::kMbC2hFull, "chip word waiting, host word taken");
+    w1c_expect_read(reg::kMboxData, 0xC0FFEE00u, "chip word");
+    w1c_expect_read(reg::kMboxCtrl, 0, "mailbox empty");
     chip_random_ = true;
   }
 
@@ -981,9 +1003,16 @@ class Bench {
     }
     std::printf("MEASURE halts_seen=%llu spi_retries=%llu\n", (unsigned long long)n_halts_seen_,
                 (unsigned long long)spi_.retries);
+    if (commit_wait_max_ > 1) {
+      std::printf("INFO sysside random: %llu SPI frames with 3 or more clocks of CS_n high before "
+                  "the commit\n",
+                  (unsigned long long)n_late_commits_);
+      cover(n_late_commits_ > 0, "late SPI commit");
+    }
     uint64_t min_halts = cycles_ >= 10000 ? 20 : 5;
-    IW_CHECK(check_, halts_measured_ >= min_halts, "cover point not reached: %llu watchpoint halts measured",
-             (unsigned long long)min_halts);
+    IW_CHECK(check_, halts_measured_ >= min_halts,
+             "cover point not reached: %llu watchpoint halts measured, %llu required",
+             (unsigned long long)halts_measured_, (unsigned long long)min_halts);
     cover(n_refused_ > 0, "an SPI frame refused");
   }
 
@@ -1027,6 +1056,7 @@ class Bench {
       if (a == reg::kStatus) expect = reg::kStatIfen;
       if (a == reg::kIdent) expect = reg::kIdentVersion | (uint32_t(cfg_.num_wp) << reg::kIdentNumWpLsb);
       expect_read(a, expect, "reset value after random start");
+      ++n_reset_reads_;
     }
     cycles_ = std::min<uint64_t>(cycles_, 3000);
     test_random(false);
@@ -1039,11 +1069,23 @@ class Bench {
     chip_random_ = true;
     uint64_t reps = args_.num("reps", 40);
     for (uint64_t r = 0; r < reps; ++r) {
-      for (int variant = 0; variant < 6; ++variant) {
+      for (int variant = 0; variant < 8; ++variant) {
         Port port = pick(kAnyPort);
         uint32_t a_old = uint32_t(rng_.bits(32)) & amask();
         uint32_t a_new = a_old ^ (uint32_t(rng_.bits(32)) & amask());
         if (a_new == a_old) a_new = a_old ^ 1u;
+        // Variants 6 and 7: the bus shows a mix of the old and new address, which
+        // matches neither, while the write lands on its sampling edge (6) or one edge
+        // later (7). A compare of a half-written register would hit.
+        const bool mix = variant >= 6;
+        uint32_t a_mix = a_old;
+        if (mix) {
+          if (__builtin_popcount(a_new ^ a_old) < 2) a_new = a_old ^ 0x3u;
+          uint32_t diff = a_new ^ a_old;
+          uint32_t part = 0;
+          while (part == 0 || part == diff) part = diff & uint32_t(rng_.bits(32));
+          a_mix = a_old ^ part;
+        }
         // Watchpoint 0 on a_old, every other field ignored.
         write(reg::kCtrl, 0);
         write(wp(0, reg::kCtrlValue), 0);
@@ -1054,11 +1096,11 @@ class Bench {
         write(wp(0, reg::kCtrlValue), 0x100);
         ticks(2);
         bool new_cycle = variant == 0 || variant == 2;  // the bus shows a_new
-        bool same_edge = variant == 0 || variant == 3;  // the write lands on the sampling edge
-        iw::BusPins cyc{true, new_cycle ? a_new : a_old, uint32_t(rng_.bits(32)), uint32_t(rng_.bits(5)),
-                        uint32_t(rng_.bits(3))};
+        bool same_edge = variant == 0 || variant == 3 || variant == 6;  // lands on the sampling edge
+        iw::BusPins cyc{true, mix ? a_mix : new_cycle ? a_new : a_old, uint32_t(rng_.bits(32)),
+                        uint32_t(rng_.bits(5)), uint32_t(rng_.bits(3))};
         bool expect_halt = false;
-        if (variant < 4) {
+        if (variant < 4 || mix) {
           if (same_edge) {
             land(port, true, wp(0, reg::kAddrValue), a_new, &cyc);
           } else {
@@ -1077,10 +1119,21 @@ class Bench {
             hold_jtag_ = hold_spi_ = false;
             IW_CHECK(check_, forced_req_.done, "late write not performed");
           }
-          // Same edge: new value compared. One edge later: old value compared.
-          expect_halt = same_edge ? new_cycle : !new_cycle;
-          if (same_edge && new_cycle) ++cov_same_edge_seen_;
-          if (!same_edge && !new_cycle) ++cov_late_old_seen_;
+          // Same edge: new value compared. One edge later: old value compared. A mix
+          // matches neither.
+          expect_halt = mix ? false : same_edge ? new_cycle : !new_cycle;
+          if (!mix && same_edge && new_cycle) ++cov_same_edge_seen_;
+          if (!mix && !same_edge && !new_cycle) ++cov_late_old_seen_;
+          if (mix) {
+            // The bus keeps running the mixed address for a few more cycles: the new
+            // value, wholly in place, never matches it either.
+            bus_override_ = true;
+            d_.bus = cyc;
+            ticks(2);
+            d_.bus = iw::BusPins{false, 0, 0, 0, 0};
+            bus_override_ = false;
+            ++(same_edge ? cov_mix_same_edge_ : cov_mix_late_);
+          }
         } else {
           // ENABLE (variant 4) or DISABLE (variant 5) written on the sampling edge.
           iw::BusPins on{true, a_old, 0, 0, 0};
@@ -1102,8 +1155,14 @@ class Bench {
         if (dut_->break_o) resume();
       }
     }
+    std::printf("INFO sysside landing: %llu same-edge writes seen by the compare, %llu one edge late "
+                "(old value compared), %llu old/new mixes on the bus with the write on the sampling "
+                "edge, %llu with it one edge late, none hitting\n",
+                (unsigned long long)cov_same_edge_seen_, (unsigned long long)cov_late_old_seen_,
+                (unsigned long long)cov_mix_same_edge_, (unsigned long long)cov_mix_late_);
     cover(cov_same_edge_seen_ > 0, "write_hit_same_edge");
     cover(cov_late_old_seen_ > 0, "write one edge late, old value compared");
+    cover(cov_mix_same_edge_ > 0 && cov_mix_late_ > 0, "mix_would_hit");
   }
 
   // DBGRQ: REQ on the edge the control write lands, in either mode; REQ held while
@@ -1274,13 +1333,14 @@ class Bench {
     const char* name;
     int w_from, w_to;  // window clocks relative to the frame start; w_from == w_to: none
     bool expect_refuse;
+    int gap = 1;  // clocks with CS_n high before the commit clock
   };
 
   void arb_frame(const ArbCase& c, bool jtag_access_at_commit) {
     drain();
     while (jtag_.state != 0 || spi_.state != 0 || d_.js_active || d_.sp_frame_active) tick();
     hold_jtag_ = hold_spi_ = true;
-    const int frame = 12, gap = 1;
+    const int frame = 12, gap = c.gap;
     const int commit = frame + gap;  // clock index of the commit
     uint32_t wdata = uint32_t(rng_.bits(32));
     bool granted = false, refused = false;
@@ -1309,6 +1369,7 @@ class Bench {
     }
     d_.js_active = false;
     hold_jtag_ = hold_spi_ = false;
+    if (gap > 1) ++cov_arb_delayed_;
     std::printf("ARB case '%s': refuse %d grant %d, expected refuse %d: %s\n", c.name, refused, granted,
                 c.expect_refuse, refused == c.expect_refuse && granted == !c.expect_refuse ? "ok" : "MISMATCH");
     IW_CHECK(check_, refused == c.expect_refuse && granted == !c.expect_refuse,
@@ -1335,6 +1396,13 @@ class Bench {
         {"window over the commit", 11, 20, true},
         {"window opens on the commit clock", 13, 20, true},
         {"window opens after the commit", 14, 20, false},
+        // The commit after several clocks with CS_n high: the CS_n-low overlap is held.
+        {"window over the last CS_n-low clock, late commit (gap 5)", 8, 12, true, 5},
+        {"frame starts inside the window, late commit (gap 4)", -4, 2, true, 4},
+        {"window only between CS_n high and a late commit (gap 6)", 13, 16, false, 6},
+        {"window opens on a late commit clock (gap 4)", 16, 20, true, 4},
+        {"window ends on the clock before a late commit (gap 3)", 12, 15, false, 3},
+        {"window opens after a late commit (gap 3)", 16, 20, false, 3},
     };
     uint64_t reps = args_.num("reps", 4);
     for (uint64_t r = 0; r < reps; ++r) {
@@ -1354,7 +1422,24 @@ class Bench {
       hold_jtag_ = hold_spi_ = false;
       ticks(6);
       arb_frame(ArbCase{"clean frame after a dropped overlapped frame", 0, 0, false}, false);
+      // The same with the next frame's commit late, and its own window only in the
+      // clocks before that commit.
+      drain();
+      hold_jtag_ = hold_spi_ = true;
+      for (int i = 0; i < 14; ++i) {
+        d_.js_active = i >= 2 && i < 6;
+        d_.sp_frame_active = i < 12;
+        if (i == 13) d_.sp_frame_err = true;
+        tick();
+      }
+      d_.js_active = false;
+      hold_jtag_ = hold_spi_ = false;
+      ticks(6);
+      arb_frame(ArbCase{"late commit after a dropped overlapped frame", 13, 15, false, 5}, false);
     }
+    std::printf("INFO sysside arb: %llu cases with 3 to 6 clocks of CS_n high before the commit\n",
+                (unsigned long long)cov_arb_delayed_);
+    cover(cov_arb_delayed_ > 0, "delayed commit");
   }
 
   // ---------------------------------------------------------------- state
@@ -1373,6 +1458,8 @@ class Bench {
   uint64_t cycles_ = 0;
   bool trace_ = false;
   bool overlap_ = false;  // JTAG windows may overlap SPI frames' CS_n-low period
+  uint64_t commit_wait_max_ = 1;
+  uint64_t n_late_commits_ = 0;
 
  public:
   Drive d_;
@@ -1393,6 +1480,8 @@ class Bench {
   uint64_t first_hit_edge_ = 0, lat_min_ = ~0ull, lat_max_ = 0, halts_measured_ = 0;
   uint64_t cov_set_wins_ = 0, cov_same_edge_seen_ = 0, cov_late_old_seen_ = 0, cov_dbgrq_ = 0;
   uint64_t cov_monitor_ = 0, cov_capture_held_ = 0, cov_capture_ = 0;
+  uint64_t cov_mix_same_edge_ = 0, cov_mix_late_ = 0, cov_arb_delayed_ = 0;
+  uint64_t n_reset_reads_ = 0, n_w1c_checks_ = 0, n_pattern_addrs_ = 0;
 };
 
 }  // namespace

@@ -582,6 +582,8 @@ class Bench {
         IW_CHECK(checker_, cap == want_cap, "opcode 0x%X: captured 0x%llx, expected 0x%llx", op,
                  (unsigned long long)cap, (unsigned long long)want_cap);
       if (len == want) opcode_hit_[op] = true;
+      // BYPASS and every unassigned opcode: a one-bit delay from TDI to TDO, capture 0.
+      if (op != kOpScanN && op != kOpIntest && op != kOpIdcode && len == 1 && cap == 0) ++bypass_delay_1_;
     }
   }
 
@@ -761,12 +763,14 @@ class Bench {
     for (bool h : trst_hit_) trst += h;
     std::printf("MEASURE tr_idcode_reads=%d/2\n", idcode_reads_);
     std::printf("MEASURE tr_opcodes=%d/16\n", opcodes);
+    std::printf("MEASURE tr_bypass_one_bit=%d/13\n", bypass_delay_1_);
     std::printf("MEASURE tr_dbg_counts=%d/6\n", dbg);
     std::printf("MEASURE tr_sel_counts=%d/3\n", sel);
     std::printf("MEASURE tr_capture_ready=%d/2\n", cap);
     std::printf("MEASURE tr_trst_mid_shift=%d/6\n", trst);
     IW_CHECK(checker_, idcode_reads_ == 2, "cover: IDCODE read after reset for both IDCODE_VALUEs");
     IW_CHECK(checker_, opcodes == 16, "cover opcode_all_16: %d of 16", opcodes);
+    IW_CHECK(checker_, bypass_delay_1_ == 13, "BYPASS one-bit delay: %d of 13 opcodes", bypass_delay_1_);
     IW_CHECK(checker_, dbg == 6, "cover dbg_count_{0,1,37,38,39,64}: %d of 6", dbg);
     IW_CHECK(checker_, sel == 3, "cover sel_count_{3,4,5}: %d of 3", sel);
     IW_CHECK(checker_, cap == 2, "cover capture_ready_{0,1}: %d of 2", cap);
@@ -798,6 +802,7 @@ class Bench {
   double pause_rate_ = 0.0;
   uint64_t tck_cycles_ = 0;
   int idcode_reads_ = 0;
+  int bypass_delay_1_ = 0;
   bool opcode_hit_[16] = {};
   bool dbg_count_hit_[6] = {};
   bool sel_count_hit_[3] = {};
