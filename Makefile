@@ -115,3 +115,15 @@ sta:
 	done
 	@! grep -q 'slack -' $(STA_DIR)/sta_summary.rpt || { echo "sta: negative slack"; exit 1; }
 	@echo "sta: worst paths in $(STA_DIR)/worst_paths.rpt"
+
+# ---- formal --------------------------------------------------------------------------
+# SymbiYosys proofs of the units' key control properties: verif/formal/iw_UNIT.sby holds
+# a prove task (unbounded) and a cover task per unit, iw_tap_regs also a reach task.
+# verif/formal/run-formal fails unless every proof is PROVED and every cover or reach
+# target is reached; work folders and logs are in $(BUILD)/formal.
+FORMAL_UNITS := tap_fsm tap_regs jchan_tck jchan_sys host_arb halt_ctrl spi_port
+
+.PHONY: formal
+formal:
+	@verif/formal/run-formal $(BUILD)/formal $(JOBS) $(FORMAL_UNITS)
+# ---- end of formal -------------------------------------------------------------------
