@@ -484,7 +484,7 @@ JTAG request channel
 
 Four-phase handshake between ``iw_jchan_tck`` and ``iw_jchan_sys``::
 
-   TCK   rising edge, channel free: record <= debug shift register
+   TCK   rising edge, req low: record <= debug shift register
    TCK   Update-DR fall: {ovr, len, access} <= events, launch; req <= 1
    sys   req_sync & !ack  -> perform the access on this edge, write response, ack <= 1
    TCK   ack_sync         -> req <= 0 (falling edge)
@@ -494,9 +494,10 @@ Four-phase handshake between ``iw_jchan_tck`` and ``iw_jchan_sys``::
 Timing: req rises at the Update-DR fall; the first synchronizer flop samples it at
 edge 1 (or, if that edge is missed, at 2), the second at 2 (or 3), and the access
 happens at edge 3 (or 4) directly from the synchronizer output, with no further
-stage. The record is loaded on every rising TCK edge while the channel is free,
-last on the edge that enters Update-DR, and frozen from the edge that raises req
-until the handshake has returned to idle, so it is never torn.
+stage. The record is loaded on every rising TCK edge while req is low, last on
+the edge that enters Update-DR, and frozen while req is high. The system side
+reads it only on the service edge, while req is high and before ack rises, so it
+is never torn; a launch always carries the record shifted in by its own scan.
 
 The channel flops are reset by the system reset only. TRST_n resets the TAP at any
 moment, but the record is loaded by channel flops from the shift register on
@@ -510,7 +511,10 @@ Payload: bits 37:0 the record, bit 38 ACCESS (perform the access), bit 39 LEN
 (a JTAG length event), bit 40 OVERRUN (a JTAG overrun event). Error events that
 occur while the channel is busy are held as pending bits in the TCK domain and
 ride on the next request; if none follows, the TCK side launches an event-only
-request (ACCESS = 0) on the first falling TCK edge with the channel free. No event
+request (ACCESS = 0) on the first falling TCK edge with the channel free and the
+TAP's access window (``tr_window``) closed. Holding events while the window is
+open keeps an event-only request from occupying the channel at the Update-DR of
+a scan that captured READY=1; the events then ride on that scan's access. No event
 is lost (the overrun event counts once per run of dropped scans, see `Debug chain
 frame`_); an event may reach the status register late if TCK stops.
 
@@ -603,10 +607,12 @@ iw_tap_regs #(IDCODE_VALUE)
 iw_jchan_tck
    in: ``tck_i``, ``rst_ni`` (raw system reset, synchronized inside on TCK),
    ``tr_record_i[37:0]``, ``tr_launch_i``, ``tr_overrun_i``, ``tr_len_err_i``,
-   ``jc_ack_i`` (from the system flop, synchronized inside). out: ``jc_req_o``
-   (falling-edge flop), ``jc_payload_o[40:0]`` (falling-edge flops, no reset),
-   ``jc_ready_o`` (``!req | ack_sync``). A launch that finds the channel in
-   flight becomes a pending OVERRUN event.
+   ``tr_window_i``, ``jc_ack_i`` (from the system flop, synchronized inside).
+   out: ``jc_req_o`` (falling-edge flop), ``jc_payload_o[40:0]`` (bits 37:0
+   rising-edge flops loaded while req is low; bits 40:38 falling-edge flops
+   written with req; no reset), ``jc_ready_o`` (``channel out of reset &
+   (!req | ack_sync)``). A launch that finds the channel in flight is dropped
+   under the overrun rule of `Debug chain frame`_.
 
 iw_jchan_sys
    in: ``clk_i``, ``rst_ni``, ``jc_req_i``, ``jc_payload_i[40:0]``,
