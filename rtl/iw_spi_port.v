@@ -1,6 +1,7 @@
 // imp-watch SPI port, system side: synchronizes CS_n, commits the frame held in the
 // SCLK flops on the edge after the CS_n rise is seen, writes the response for the
-// next frame and then clears the SCLK frame state with a one-clock frame reset.
+// next frame and then clears the SCLK frame state with a frame reset that is released
+// only while CS_n is seen high.
 module iw_spi_port (
     input  wire        clk_i,
     input  wire        rst_ni,
@@ -28,6 +29,9 @@ module iw_spi_port (
   reg                       sp_cs_prev_q;
   reg                       sp_commit_q;
   reg                       sp_frame_rst_q;
+  // The synchronizer shows its reset value, not a sample of CS_n, for two clocks after
+  // system reset; the frame reset waits for a real sample of CS_n high.
+  reg  [               1:0] sp_cs_settle_q;
   reg  [IW_SPI_FRAME_W-1:0] sp_rsp_q;
   // The SCLK frame state is read only on the commit clock, while CS_n is high and it
   // cannot change.
@@ -48,21 +52,37 @@ module iw_spi_port (
   assign sp_valid  = (ss_count_i == SP_COUNT_FULL) && !ss_frame_i[IW_SPI_LEAD_HI_BIT] &&
       !ss_frame_i[IW_SPI_LEAD_LO_BIT];
 
+  // The frame reset is asserted through system reset and on the clock after a commit.
+  // It is released only on a clock that sees CS_n high, so that SCLK idles low (mode 0)
+  // and no SCLK edge meets the release: one clock after a commit when CS_n stays high
+  // for the minimum time, and after system reset once CS_n is first sampled high, so
+  // that a frame in progress at the release is held clear and then dropped.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sp_cs_settle_q <= 2'b00;
+      sp_frame_rst_q <= 1'b0;
+    end else begin
+      sp_cs_settle_q <= {sp_cs_settle_q[0], 1'b1};
+      if (sp_commit_q) begin
+        sp_frame_rst_q <= 1'b0;
+      end else if (sp_cs_sync && sp_cs_settle_q[1]) begin
+        sp_frame_rst_q <= 1'b1;
+      end
+    end
+  end
+
   // The response is written only on a commit clock, while CS_n is high, so it is
   // static for the whole next frame as the MISO mux requires. A valid frame is
   // answered by the arbiter on this clock: DONE with the address and read data when
-  // granted, BUSY when refused. The frame reset follows one clock after the commit
-  // and lasts one clock; it is also held through system reset.
+  // granted, BUSY when refused.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sp_cs_prev_q   <= 1'b1;
-      sp_commit_q    <= 1'b0;
-      sp_frame_rst_q <= 1'b0;
-      sp_rsp_q       <= {IW_SPI_FRAME_W{1'b0}};
+      sp_cs_prev_q <= 1'b1;
+      sp_commit_q  <= 1'b0;
+      sp_rsp_q     <= {IW_SPI_FRAME_W{1'b0}};
     end else begin
-      sp_cs_prev_q   <= sp_cs_sync;
-      sp_commit_q    <= sp_commit;
-      sp_frame_rst_q <= !sp_commit_q;
+      sp_cs_prev_q <= sp_cs_sync;
+      sp_commit_q  <= sp_commit;
       if (sp_commit) begin
         sp_rsp_q <= {IW_SPI_FRAME_W{1'b0}};
         if (!sp_valid) begin

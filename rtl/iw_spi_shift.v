@@ -35,8 +35,9 @@ module iw_spi_shift (
     end
   end
 
-  // The frame reset is released only while CS_n is high and SCLK idles low (mode 0),
-  // so its release never meets a live SCLK edge.
+  // The system side releases the frame reset only on a clock that sees its
+  // synchronized CS_n high, after a commit and after system reset alike, while SCLK
+  // idles low (mode 0), so the release never meets a live SCLK edge.
   always @(posedge spi_sclk_i or negedge spi_frame_rst_ni) begin
     if (!spi_frame_rst_ni) begin
       ss_count_q <= {IW_SPI_COUNT_W{1'b0}};

@@ -1,6 +1,7 @@
 // imp-watch SPI port checker: one commit per CS_n rise, access only for a valid frame,
 // the response written only on a commit and with the right flags, and the frame reset
-// only after a commit and for one clock, bound into every iw_spi_port.
+// asserted after a commit and released only with CS_n seen high, bound into every
+// iw_spi_port.
 module iw_spi_port_chk (
     input wire        clk_i,
     input wire        rst_ni,
@@ -39,6 +40,26 @@ module iw_spi_port_chk (
     end
   end
 
+  // The two-flop synchronizer shows its reset value for two clocks after reset; from
+  // the third it shows a sample of the pin, so only then is CS_n seen high.
+  reg [1:0] chk_clocks_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_clocks_q <= 2'd0;
+    end else if (chk_clocks_q != 2'd2) begin
+      chk_clocks_q <= chk_clocks_q + 2'd1;
+    end
+  end
+  wire chk_cs_seen_high = sp_cs_sync && chk_clocks_q == 2'd2;
+
+  // A clock edge has passed in reset, so the flops hold their reset values even when
+  // the simulation starts with the reset already low. Cleared at time zero.
+  reg  chk_reset_clocked_q;
+  initial chk_reset_clocked_q = 1'b0;
+  always @(posedge clk_i) begin
+    chk_reset_clocked_q <= !rst_ni;
+  end
+
   a_commit_only_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sp_req_o |-> chk_rise && chk_valid);
   a_error_only_invalid :
@@ -68,17 +89,32 @@ module iw_spi_port_chk (
   ) ? {IW_REC_DATA_W{1'b0}} : $past(
       dr_rdata_i
   ))});
-  // The frame reset is asserted only two edges after a commit seen with the
-  // synchronized CS_n high, and for one clock; with CS_n held high for the
-  // specification's minimum it is then released while CS_n is still high.
+  // The frame reset falls only on the edge after a commit seen with the synchronized
+  // CS_n high, and always does; it is held through system reset.
   a_frame_reset_after_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       spi_frame_rst_no
   ) |-> $past(
       chk_commit && sp_cs_sync, 2
   ));
+  a_frame_reset_follows_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_commit |-> ##2 !spi_frame_rst_no);
+  a_frame_reset_in_reset :
+  assert property (@(posedge clk_i) !rst_ni && chk_reset_clocked_q |-> !spi_frame_rst_no);
+  // It is released only on an edge that sees CS_n high, so after system reset it is
+  // held until CS_n is seen high; and on such an edge it is released, except on the
+  // edge that asserts it, so it lasts one clock when CS_n stays high for the
+  // specification's minimum.
+  a_frame_reset_release_cs_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      spi_frame_rst_no
+  ) |-> $past(
+      chk_cs_seen_high
+  ));
   a_frame_reset_one_clock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !spi_frame_rst_no |=> spi_frame_rst_no);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_cs_seen_high && !$past(
+      chk_commit
+  ) |=> spi_frame_rst_no);
 
 endmodule
 
