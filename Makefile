@@ -127,3 +127,6 @@ FORMAL_UNITS := tap_fsm tap_regs jchan_tck jchan_sys host_arb halt_ctrl spi_port
 formal:
 	@verif/formal/run-formal $(BUILD)/formal $(JOBS) $(FORMAL_UNITS)
 # ---- end of formal -------------------------------------------------------------------
+
+# Place and route (outside CI): the stock OpenROAD flow and its checks.
+include flow/pnr.mk

@@ -26,5 +26,8 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The floorplan needs a core size; 40% leaves room for clock tree, repair buffers and routing.
+export CORE_UTILIZATION = 40
+
 # Flow outputs stay in the project's build tree unless WORK_HOME says otherwise.
 export WORK_HOME ?= $(IW_ROOT)/build/orfs
