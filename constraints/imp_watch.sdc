@@ -83,7 +83,7 @@ set_output_delay -clock spi_sclk_i $iw_sclk_io_delay \
 
 # ---- Crossing registers ----------------------------------------------------------------
 # TCK side: the request channel's payload and req, the TAP's access window.
-set iw_jc_payload [iw_regs u_jchan_tck jc_payload_q jc_payload_o]
+set iw_jc_payload [iw_regs u_jchan_tck jc_record_q jc_events_q jc_payload_o]
 set iw_jc_req     [iw_regs u_jchan_tck jc_req_q jc_req_o]
 set iw_tr_window  [iw_regs u_tap_regs tr_window_q tr_window_o]
 # System side: the JTAG response and ack, the SPI response and frame reset.

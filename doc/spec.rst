@@ -512,9 +512,11 @@ Payload: bits 37:0 the record, bit 38 ACCESS (perform the access), bit 39 LEN
 occur while the channel is busy are held as pending bits in the TCK domain and
 ride on the next request; if none follows, the TCK side launches an event-only
 request (ACCESS = 0) on the first falling TCK edge with the channel free and the
-TAP's access window (``tr_window``) closed. Holding events while the window is
-open keeps an event-only request from occupying the channel at the Update-DR of
-a scan that captured READY=1; the events then ride on that scan's access. No event
+TAP's access window (``tr_window``) closed, or on the Update-DR falling edge of a
+scan that launches no access (dropped or of the wrong length). Holding events
+while the window is open keeps an event-only request from occupying the channel
+at the Update-DR of a scan that captured READY=1; the events then ride on that
+scan's access. No event
 is lost (the overrun event counts once per run of dropped scans, see `Debug chain
 frame`_); an event may reach the status register late if TCK stops.
 

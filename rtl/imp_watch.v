@@ -200,6 +200,7 @@ module imp_watch #(
       .tr_launch_i (tr_launch),
       .tr_overrun_i(tr_overrun),
       .tr_len_err_i(tr_len_err),
+      .tr_window_i (tr_window),
       .jc_ack_i    (jc_ack),
       .jc_req_o    (jc_req),
       .jc_payload_o(jc_payload),

@@ -8,6 +8,7 @@ module iw_jchan_tck (
     input  wire        tr_launch_i,
     input  wire        tr_overrun_i,
     input  wire        tr_len_err_i,
+    input  wire        tr_window_i,
     input  wire        jc_ack_i,
     output wire        jc_req_o,
     output wire [40:0] jc_payload_o,
@@ -17,22 +18,34 @@ module iw_jchan_tck (
 
   // The channel resets with the system, never with TRST_n, so that both halves
   // always restart together and a launched request completes exactly once.
-  wire                jc_rst_n;
+  wire                         jc_rst_n;
   // Acknowledge from the system flop, synchronized on rising TCK.
-  wire                jc_ack_sync;
-  reg                 jc_req_q;
-  // Payload: data, written only on the falling edge that raises req and read by the
-  // system side only while req is high, so it needs no reset.
-  reg  [IW_PAY_W-1:0] jc_payload_q;
+  wire                         jc_ack_sync;
+  reg                          jc_req_q;
+  // Record: data, loaded from the TAP's shift register on rising edges while req is
+  // low, an enable made of a channel flop only, and frozen while req is high; the
+  // system side reads it only on its service edge (req seen high, ack low), so it is
+  // never torn and needs no reset.
+  reg  [         IW_REC_W-1:0] jc_record_q;
+  // Access, length and overrun bits: data, written only on a launch, the falling edge
+  // that raises req (in reset, one that would), and read only while req is high.
+  reg  [IW_PAY_W-IW_REC_W-1:0] jc_events_q;
   // Error events waiting for the channel to become free.
-  reg                 jc_pend_len_q;
-  reg                 jc_pend_ovr_q;
-  reg                 jc_pend_len_d;
-  reg                 jc_pend_ovr_d;
+  reg                          jc_pend_len_q;
+  reg                          jc_pend_ovr_q;
+  reg                          jc_pend_len_d;
+  reg                          jc_pend_ovr_d;
+  // An overrun event was raised since the last access was launched.
+  reg                          jc_ovr_raised_q;
   // A request is in flight until its ack has been seen to fall again.
-  wire                jc_in_flight;
+  wire                         jc_in_flight;
+  // This falling edge launches the TAP's access, or drops it.
+  reg                          jc_access;
+  reg                          jc_drop;
+  // This falling edge is an Update-DR of the debug chain or the select register.
+  reg                          jc_update;
   // A request (access or events only) is launched on this falling edge.
-  reg                 jc_launch;
+  reg                          jc_launch;
 
   iw_rst_sync u_rst_sync (
       .clk_i (tck_i),
@@ -52,20 +65,50 @@ module iw_jchan_tck (
 
   assign jc_in_flight = jc_req_q | jc_ack_sync;
 
-  // Events of this edge join the pending ones; a launch that finds the channel in
-  // flight is not executed and becomes an overrun event. With the channel free, all
-  // events leave at once, on the access request or on an event-only request.
+  // The record follows the shift register on every rising edge with req low, last on
+  // the edge that enters Update-DR, so a launch always carries its own scan's record,
+  // also when ack_sync falls on that very edge. A reload while ack_sync is still high
+  // is safe: the system side has already served the request and reads the payload
+  // again only after a new req rise. TRST_n resets the TAP at any moment but not these
+  // flops: an assertion near a rising edge may tear this load, and it also leaves the
+  // TAP in Test-Logic-Reset at the next falling edge, where nothing is launched, so
+  // the torn record is never sent and the next rising edge reloads it.
+  always @(posedge tck_i) begin
+    if (!jc_req_q) begin
+      jc_record_q <= tr_record_i;
+    end
+  end
+
+  // A launch is taken whenever the channel is free; a 38-bit Update-DR that finds a
+  // request in flight, or whose capture showed READY=0, is dropped. Only the first drop
+  // after a launched access raises an overrun event: the flag needs one, and an
+  // event-only request per retry would keep the channel busy against a debugger that
+  // retries at a fixed interval shorter than a handshake. Pending events are held
+  // while the TAP's access window is open, so that an event-only request never holds
+  // the channel at the Update-DR of a scan that captured READY=1; they ride on that
+  // scan's access. At an Update-DR with no access (dropped or wrong length) they
+  // leave on their own on that same edge, as early as the channel allows, so that
+  // the next scan after one Run-Test/Idle TCK still finds the channel free.
+  // The TAP inputs here are decodes of rising-edge flops, steady at the falling edge;
+  // a TRST_n assertion near it can only decide whether req rises, over a record loaded
+  // half a TCK earlier (and, for the window, whether an event-only request leaves on
+  // this falling edge or a later one).
   always @(*) begin
+    jc_access = tr_launch_i & !jc_in_flight;
+    jc_drop = tr_overrun_i | (tr_launch_i & jc_in_flight);
     jc_pend_len_d = jc_pend_len_q | tr_len_err_i;
-    jc_pend_ovr_d = jc_pend_ovr_q | tr_overrun_i | (tr_launch_i & jc_in_flight);
-    jc_launch     = !jc_in_flight & (tr_launch_i | jc_pend_len_d | jc_pend_ovr_d);
+    jc_pend_ovr_d = jc_pend_ovr_q | (jc_drop & !jc_ovr_raised_q);
+    jc_update = tr_launch_i | tr_overrun_i | tr_len_err_i;
+    jc_launch     = !jc_in_flight &
+        (jc_access | ((!tr_window_i | jc_update) & (jc_pend_len_d | jc_pend_ovr_d)));
   end
 
   always @(negedge tck_i or negedge jc_rst_n) begin
     if (!jc_rst_n) begin
-      jc_req_q      <= 1'b0;
-      jc_pend_len_q <= 1'b0;
-      jc_pend_ovr_q <= 1'b0;
+      jc_req_q        <= 1'b0;
+      jc_pend_len_q   <= 1'b0;
+      jc_pend_ovr_q   <= 1'b0;
+      jc_ovr_raised_q <= 1'b0;
     end else begin
       if (jc_launch) begin
         jc_req_q      <= 1'b1;
@@ -78,18 +121,24 @@ module iw_jchan_tck (
         jc_pend_len_q <= jc_pend_len_d;
         jc_pend_ovr_q <= jc_pend_ovr_d;
       end
+      if (jc_access) begin
+        jc_ovr_raised_q <= 1'b0;
+      end else if (jc_drop) begin
+        jc_ovr_raised_q <= 1'b1;
+      end
     end
   end
 
   always @(negedge tck_i) begin
     if (jc_launch) begin
-      jc_payload_q <= {jc_pend_ovr_d, jc_pend_len_d, tr_launch_i, tr_record_i};
+      jc_events_q <= {jc_pend_ovr_d, jc_pend_len_d, jc_access};
     end
   end
 
   assign jc_req_o     = jc_req_q;
-  assign jc_payload_o = jc_payload_q;
-  // READY as the TAP captures it: no request, or the request's ack already seen.
-  assign jc_ready_o   = !jc_req_q | jc_ack_sync;
+  assign jc_payload_o = {jc_events_q, jc_record_q};
+  // READY as the TAP captures it: no request, or the request's ack already seen; and
+  // 0 while this half is held in reset, since a launch is then dropped unflagged.
+  assign jc_ready_o   = jc_rst_n & (!jc_req_q | jc_ack_sync);
 
 endmodule

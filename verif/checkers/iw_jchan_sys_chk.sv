@@ -49,10 +49,11 @@ module iw_jchan_sys_chk (
   a_access_needs_access_bit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       js_acc_valid_o |-> jc_payload_i[IW_PAY_ACCESS_BIT]);
+  // The payload is read on the service edge only (req seen, ack low) and must have
+  // settled a clock before it; once ack is up the TCK side may reload the record while
+  // the synchronized req still shows high.
   a_payload_stable_while_req_seen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) js_req_sync && $past(
-      js_req_sync
-  ) |-> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) js_req_sync && !jc_ack_o |-> $stable(
       jc_payload_i
   ));
   a_response_stable_while_ack :

@@ -1,12 +1,14 @@
-// imp-watch request channel checker, TCK half: four-phase order, payload stability and
-// event bookkeeping (no JTAG error event lost, no launch dropped), bound into every
-// iw_jchan_tck.
+// imp-watch request channel checker, TCK half: four-phase order, record loading and
+// stability, READY, and event bookkeeping (no JTAG error event lost or sent inside the
+// access window, one overrun event per run of dropped scans, no launch on a free
+// channel dropped), bound into every iw_jchan_tck.
 module iw_jchan_tck_chk (
     input wire        tck_i,
     input wire [37:0] tr_record_i,
     input wire        tr_launch_i,
     input wire        tr_overrun_i,
     input wire        tr_len_err_i,
+    input wire        tr_window_i,
     input wire        jc_req_o,
     input wire [40:0] jc_payload_o,
     input wire        jc_ready_o,
@@ -17,6 +19,51 @@ module iw_jchan_tck_chk (
     input wire        jc_pend_ovr_q
 );
   `include "imp_watch_defs.vh"
+
+  wire [         IW_REC_W-1:0] chk_record = jc_payload_o[IW_REC_W-1:0];
+  wire [IW_PAY_W-IW_REC_W-1:0] chk_events = jc_payload_o[IW_PAY_W-1:IW_REC_W];
+
+  // The TAP's record as the last rising edge saw it: at a launch, the edge that entered
+  // Update-DR, the last one on which the channel loads the record.
+  reg  [         IW_REC_W-1:0] chk_record_at_rise_q;
+  always @(posedge tck_i) begin
+    chk_record_at_rise_q <= tr_record_i;
+  end
+
+  // A 38-bit Update-DR is executed when it finds the channel free, and dropped when its
+  // capture showed READY=0 or it finds a request in flight.
+  wire chk_taken = tr_launch_i && !jc_in_flight;
+  wire chk_drop = tr_overrun_i || (tr_launch_i && jc_in_flight);
+
+  // Sampled on falling TCK: a request launched on the previous falling edge.
+  reg  chk_req_prev_q;
+  wire chk_new_req = jc_req_o && !chk_req_prev_q;
+  wire chk_new_access = chk_new_req && jc_payload_o[IW_PAY_ACCESS_BIT];
+  // Run of dropped scans: set by a drop, cleared by a launched access. The launch shows
+  // on the output one falling edge late, which is safe because two Update-DRs are at
+  // least four TCKs apart.
+  reg  chk_dropped_q;
+  // An event-only request carried OVERRUN since the last access request.
+  reg  chk_ovr_sent_q;
+  always @(negedge tck_i or negedge jc_rst_n) begin
+    if (!jc_rst_n) begin
+      chk_req_prev_q <= 1'b0;
+      chk_dropped_q  <= 1'b0;
+      chk_ovr_sent_q <= 1'b0;
+    end else begin
+      chk_req_prev_q <= jc_req_o;
+      if (chk_drop) begin
+        chk_dropped_q <= 1'b1;
+      end else if (chk_new_access) begin
+        chk_dropped_q <= 1'b0;
+      end
+      if (chk_new_access) begin
+        chk_ovr_sent_q <= 1'b0;
+      end else if (chk_new_req && jc_payload_o[IW_PAY_OVERRUN_BIT]) begin
+        chk_ovr_sent_q <= 1'b1;
+      end
+    end
+  end
 
   // Sampled on rising TCK, req (a falling-edge flop) shows the value the falling edge
   // before wrote, and ack_sync the value that edge saw.
@@ -30,28 +77,47 @@ module iw_jchan_tck_chk (
   ) |-> $stable(
       jc_payload_o
   ));
-  // The payload has no reset, so a launch decode during channel reset may write it;
-  // the check starts one edge after the release.
-  a_payload_written_only_at_launch :
+  // Sampled on rising TCK, $past(jc_req_o) is req as the previous rising edge saw it:
+  // the record is loaded there from the TAP's shift register when req was low, and
+  // frozen when it was high, whatever ack_sync shows.
+  a_record_loaded_while_req_low :
+  assert property (@(posedge tck_i) disable iff (!jc_rst_n) $past(
+      !jc_req_o
+  ) |-> chk_record == $past(
+      tr_record_i
+  ));
+  a_record_frozen_while_req_high :
+  assert property (@(posedge tck_i) disable iff (!jc_rst_n) $past(
+      jc_req_o
+  ) |-> $stable(
+      chk_record
+  ));
+  // The event bits have no reset, so a launch decode during channel reset may write
+  // them; the check starts one edge after the release.
+  a_events_written_only_at_launch :
   assert property (@(posedge tck_i) disable iff (!jc_rst_n) $past(
       jc_rst_n
   ) && !$stable(
-      jc_payload_o
+      chk_events
   ) |-> $rose(
       jc_req_o
   ));
   a_ready_decode :
   assert property (@(posedge tck_i) disable iff (!jc_rst_n)
       jc_ready_o == (!jc_req_o || jc_ack_sync));
+  // A scan captured while this half is held in reset is dropped without a flag, so it
+  // must capture READY=0.
+  a_ready_low_in_reset :
+  assert property (@(posedge tck_i) !jc_rst_n |-> !jc_ready_o);
 
   // Sampled on falling TCK: the inputs of this edge, then (|=>) what it wrote.
   a_no_launch_in_flight :
   assert property (@(negedge tck_i) disable iff (!jc_rst_n) jc_in_flight |=> !$rose(jc_req_o));
   a_launch_when_free :
-  assert property (@(negedge tck_i) disable iff (!jc_rst_n) tr_launch_i && !jc_in_flight |=> $rose(
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n) chk_taken |=> $rose(
       jc_req_o
-  ) && jc_payload_o[IW_PAY_ACCESS_BIT] && jc_payload_o[IW_REC_W-1:0] == $past(
-      tr_record_i
+  ) && jc_payload_o[IW_PAY_ACCESS_BIT] && chk_record == $past(
+      chk_record_at_rise_q
   ));
   a_access_only_from_launch :
   assert property (@(negedge tck_i) disable iff (!jc_rst_n) $rose(
@@ -59,18 +125,51 @@ module iw_jchan_tck_chk (
   ) && jc_payload_o[IW_PAY_ACCESS_BIT] |-> $past(
       tr_launch_i
   ));
+  // Events are held while the access window is open: no event-only request on an
+  // edge that sees it open, except the window's own Update-DR when it has no access,
+  // so none can occupy the channel at the Update-DR of a scan that captured READY=1.
+  wire chk_update = tr_launch_i || tr_overrun_i || tr_len_err_i;
+  a_no_event_only_launch_in_window :
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n) tr_window_i && !chk_update |=> !($rose(
+      jc_req_o
+  ) && !jc_payload_o[IW_PAY_ACCESS_BIT]));
+  // With the channel free and the window closed, pending events leave on this edge;
+  // so do the events of an Update-DR with no access.
+  a_events_leave_when_window_closed :
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n)
+      !jc_in_flight && !tr_window_i && (jc_pend_len_q || jc_pend_ovr_q) |=> $rose(
+      jc_req_o
+  ));
+  a_update_events_leave :
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n)
+      !jc_in_flight && (tr_len_err_i || (tr_overrun_i && !chk_dropped_q)) |=> $rose(
+      jc_req_o
+  ));
   a_len_event_kept :
   assert property (@(negedge tck_i) disable iff (!jc_rst_n)
       tr_len_err_i || jc_pend_len_q |=> jc_pend_len_q ||
       ($rose(
       jc_req_o
   ) && jc_payload_o[IW_PAY_LEN_ERR_BIT]));
+  // The first drop after an access (or after reset) raises an overrun event, which is
+  // held until a request carries it.
   a_overrun_event_kept :
   assert property (@(negedge tck_i) disable iff (!jc_rst_n)
-      tr_overrun_i || (tr_launch_i && jc_in_flight) || jc_pend_ovr_q |=> jc_pend_ovr_q ||
+      (chk_drop && !chk_dropped_q) || jc_pend_ovr_q |=> jc_pend_ovr_q ||
       ($rose(
       jc_req_o
   ) && jc_payload_o[IW_PAY_OVERRUN_BIT]));
+  // Further drops before the next access raise none, and nothing but a drop raises one.
+  a_overrun_once_per_run :
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n)
+      !jc_pend_ovr_q && !(chk_drop && !chk_dropped_q) |=> !jc_pend_ovr_q && !($rose(
+      jc_req_o
+  ) && jc_payload_o[IW_PAY_OVERRUN_BIT]));
+  // Seen on the requests: at most one carries OVERRUN between two access requests
+  // (an access request may carry the event of the run before it).
+  a_overrun_sent_once_between_accesses :
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n)
+      chk_new_req && jc_payload_o[IW_PAY_OVERRUN_BIT] |-> !chk_ovr_sent_q);
 
 endmodule
 

@@ -1,8 +1,8 @@
 // JTAG request channel test: iw_jchan_tck and iw_jchan_sys driven by a model of the
-// TAP's Update-DR outputs and a register file model, on asynchronous clocks, checked
-// against the specification's request channel (doc/spec.rst, "Crossings", "JTAG request
-// channel", "Debug chain frame", "Clocks and resets" and "Bad input"). TRST_n is applied
-// as it reaches the channel's inputs: the window and the Update-DR decodes fall at once.
+// TAP's Update-DR outputs, record and access window, and a register file model, on
+// asynchronous clocks, checked against "Crossings", "JTAG request channel", "Debug chain
+// frame", "Clocks and resets" and "Bad input" of the imp-watch debug bridge
+// specification. TRST_n is applied as it reaches the channel's inputs.
 #include <cinttypes>
 #include <map>
 #include <memory>
@@ -50,7 +50,13 @@ struct Event {
 // kTrst: TRST_n low, or released and waiting for the next rising TCK edge (the TAP then
 // leaves Test-Logic-Reset for Run-Test/Idle).
 enum TapState { kRunIdle, kSelectDr, kCaptureDr, kShiftDr, kExit1Dr, kUpdateDr, kTrst };
+const char* const kTapStateName[] = {"Run-Test/Idle", "Select-DR", "Capture-DR", "Shift-DR",
+                                     "Exit1-DR",      "Update-DR", "Test-Logic-Reset"};
 enum ScanKind { kScanAccess, kScanLenDebug, kScanLenSelect };
+// Dropped debug-chain Update-DRs since the last executed access or the channel's reset:
+// none (the next drop raises the overrun event), some (further drops raise none), or not
+// known (a drop near the reset release, which the TCK half may not have seen).
+enum RunState { kRunNone, kRunDropped, kRunUnknown };
 
 class Bench {
  public:
@@ -73,6 +79,9 @@ class Bench {
     tck_period_ = args_.num("tck_period", 20000);
     rti_max_ = args_.num("rti_max", 4);
     rti_retry_max_ = args_.num("rti_retry_max", rti_max_);
+    rti_fixed_ = args_.num("rti_fixed", 0);
+    writes_only_ = args_.num("writes_only", 0) != 0;
+    max_scans_per_access_ = args_.num("max_scans_per_access", 0);
     p_rti0_ = args_.real("p_rti0", 0.2);
     p_len_ = args_.real("p_len", 0.08);
     p_short_ = args_.real("p_short", 0.0);
@@ -82,6 +91,10 @@ class Bench {
     p_reset_hit_ = args_.real("p_reset_hit", 0.0);
     check_rti1_ready_ = args_.num("check_rti1_ready", 0) != 0;
     p_trst_ = args_.real("p_trst", 0.0);
+    // Each access the debugger finishes (its scan captured READY=1) is executed exactly
+    // once, unless a reset or TRST_n may cut it, or a scan is not a real 38-bit one.
+    track_once_ = p_rogue_ <= 0 && p_short_ <= 0 && p_trst_ <= 0 && reset_every_ps_ == 0 &&
+                  p_reset_hit_ <= 0;
     for (auto& word : mem_) word = static_cast<uint32_t>(rng_.bits(32));
   }
 
@@ -96,6 +109,10 @@ class Bench {
     top_->eval();
   }
 
+  // The TCK half's reset is rst_ni through a reset synchronizer on TCK: asserted at once,
+  // released after two rising TCK edges. One more edge is left as a margin in which the
+  // model accepts either behaviour.
+  bool tck_in_reset() const { return !top_->rst_ni || tck_rises_since_release_ < 2; }
   bool tck_shadow() const { return !top_->rst_ni || tck_rises_since_release_ < 3; }
   bool sys_shadow() const { return !top_->rst_ni || sys_edges_since_release_ < 3; }
 
@@ -103,7 +120,8 @@ class Bench {
     uint64_t value;
     do {
       value = rng_.bits(38);
-    } while (popcount64(value ^ target_) < 12);
+      if (writes_only_) value |= uint64_t{1} << kRecWriteBit;
+    } while (popcount64(value ^ target_) < 12 || (track_once_ && exec_count_.count(value)));
     return value;
   }
   void plan_scan();
@@ -119,6 +137,14 @@ class Bench {
   void add_event(std::vector<Event>& list, bool mandatory) {
     list.push_back({tck_falls_, mandatory});
   }
+  // The debugger is done with the current target: its scan captured READY=1.
+  void target_done() {
+    if (track_once_) issued_.push_back(target_);
+    if (scans_this_target_ > scans_per_target_worst_) scans_per_target_worst_ = scans_this_target_;
+    scans_this_target_ = 0;
+    ++n_targets_done_;
+    target_ = new_target();
+  }
 
   iw::Args args_;
   iw::Rng rng_;
@@ -132,11 +158,14 @@ class Bench {
   // Run parameters.
   uint64_t accesses_target_;
   uint64_t sys_period_, tck_period_;
-  uint64_t rti_max_, rti_retry_max_;
+  uint64_t rti_max_, rti_retry_max_, rti_fixed_;
+  bool writes_only_;
+  uint64_t max_scans_per_access_;
   double p_rti0_, p_len_, p_short_, p_rogue_, p_tck_stop_, p_reset_hit_;
   uint64_t reset_every_ps_;
   bool check_rti1_ready_;
   double p_trst_ = 0.0;
+  bool track_once_;
 
   // TAP model.
   TapState state_ = kRunIdle;
@@ -157,13 +186,16 @@ class Bench {
   bool rti1_candidate_ = false;
   uint64_t last_launch_fall_ = 0;
   uint64_t prev_update_fall_ = 0;
+  // This scan is a real 38-bit access scan that captured READY=1 with the channel out of
+  // reset, and no reset came since: its Update-DR must be executed.
+  bool scan_ready1_ = false;
 
   // Channel model.
   std::vector<Event> pend_len_, pend_ovr_;
+  RunState run_state_ = kRunNone;
   Request cur_;
   bool cur_valid_ = false;  // cur_ is outstanding or was completed, not dropped
   bool have_payload_ = false;
-  bool in_handshake_ = false;  // from a request's launch until the channel is seen idle
   uint64_t last_payload_ = 0;
   uint64_t ack_hist_ = 0;  // jc_ack_o sampled at TCK rising edges, bit 0 newest
   uint64_t win_hist_ = 0;  // tr_window_i sampled at system edges
@@ -175,6 +207,10 @@ class Bench {
   bool released_once_ = false;
   uint32_t mem_[32];
   uint64_t rsp_model_ = 0;
+  // Accesses the debugger finished, and how often each record was executed.
+  std::vector<uint64_t> issued_;
+  std::map<uint64_t, int> exec_count_;
+  uint64_t scans_this_target_ = 0, scans_per_target_worst_ = 0, n_targets_done_ = 0;
 
   // Timed actions on the tick clock.
   uint64_t next_reset_ps_ = kNever;
@@ -194,17 +230,21 @@ class Bench {
   uint64_t n_done_tck_stopped_ = 0;
   uint64_t n_trst_ = 0, n_trst_cancel_launch_ = 0, n_trst_in_flight_ = 0, n_trst_mid_shift_ = 0;
   uint64_t n_record_moving_ = 0;
+  uint64_t n_drops_ = 0, n_later_drops_ = 0, n_ready1_scans_ = 0, n_ready1_dropped_ = 0;
+  uint64_t n_held_by_window_ = 0, n_events_on_access_ = 0, n_event_only_checked_ = 0;
+  uint64_t n_record_reload_ack_ = 0, n_ready_reset_checked_ = 0;
 };
 
 // TRST_n as it reaches the channel's inputs: asynchronously, the TAP is in
-// Test-Logic-Reset, so the window and the Update-DR decodes fall; the debug chain's
-// shift register is not reset. A launch not yet sampled by its falling edge is lost
-// (the debugger repeats the scan); a request already launched completes once.
+// Test-Logic-Reset, so the window and the Update-DR decodes fall. The specification
+// does not list the debug chain's shift register among what TRST_n resets, so either
+// happens: the record holds, or it clears. A launch not yet sampled by its falling edge
+// is lost (the debugger repeats the scan); a request already launched completes once.
 void Bench::apply_trst() {
   ++n_trst_;
   if (state_ == kUpdateDr && top_->tr_launch_i) {
     if (update_fall_pending_) ++n_trst_cancel_launch_;
-    else if (kind_ == kScanAccess) target_ = new_target();  // sampled: the debugger moves on
+    else if (kind_ == kScanAccess) target_done();  // sampled: the debugger moves on
   }
   if (state_ == kShiftDr) ++n_trst_mid_shift_;
   if (cur_valid_ && !cur_.done()) ++n_trst_in_flight_;
@@ -213,6 +253,9 @@ void Bench::apply_trst() {
   update_fall_pending_ = false;
   rti1_candidate_ = false;
   captured_ready_ = false;
+  scan_ready1_ = false;
+  if (rng_.chance(0.5)) record_ = 0;
+  top_->tr_record_i = record_;
   top_->tr_window_i = 0;
   top_->tr_launch_i = 0;
   top_->tr_overrun_i = 0;
@@ -226,10 +269,12 @@ void Bench::plan_scan() {
     rti_left_ = kNever;
     return;
   }
-  // Run-Test/Idle TCKs before the next scan: none, OpenOCD's one, or a few.
+  // Run-Test/Idle TCKs before the next scan: none, OpenOCD's one, or a few; or a fixed
+  // count for every scan (a debugger retrying at a fixed interval).
   // After READY=0 the debugger waits up to rti_retry_max TCKs before repeating.
   const bool retry = kind_ == kScanAccess && !captured_ready_;
-  if (rng_.chance(p_rti0_)) rti_planned_ = 0;
+  if (rti_fixed_ > 0) rti_planned_ = rti_fixed_;
+  else if (rng_.chance(p_rti0_)) rti_planned_ = 0;
   else if (rng_.chance(0.5)) rti_planned_ = 1;
   else rti_planned_ = rng_.range(1, retry ? rti_retry_max_ : rti_max_);
   rti_left_ = rti_planned_;
@@ -248,15 +293,20 @@ void Bench::plan_scan() {
   }
 }
 
-// Rising TCK: the TAP state flop moves; decodes and the shift register change just
-// after the edge, so they are applied after the design has seen the edge.
+// Rising TCK: the TAP state flop moves; decodes, the window and the debug chain's shift
+// register change just after the edge, so they are applied after the design has seen
+// the edge. Like the TAP, the model changes the record only on edges leaving Capture-DR
+// and Shift-DR of the debug chain: it holds on the edge entering Update-DR and after.
 void Bench::tck_rise() {
-  // A synchronizer held in reset samples nothing: count its input as 0 then.
-  ack_hist_ = (ack_hist_ << 1) | (top_->rst_ni ? (top_->jc_ack_o & 1) : 0);
   ++tck_rises_;
   if (top_->rst_ni) ++tck_rises_since_release_;
+  // The ack synchronizer is held in reset with the TCK half and samples nothing then:
+  // count its input as 0. It is released by the edge after the reset's release.
+  ack_hist_ = (ack_hist_ << 1) | (tck_in_reset() ? 0 : (top_->jc_ack_o & 1));
   TapState next = state_;
   bool window = top_->tr_window_i;
+  const uint64_t record_model_before = record_;
+  const bool debug_chain = kind_ != kScanLenSelect;
   switch (state_) {
     case kRunIdle:
       if (rti_left_ == 0 || --rti_left_ == 0) next = kSelectDr;
@@ -268,8 +318,10 @@ void Bench::tck_rise() {
     case kCaptureDr: {
       captured_ready_ = top_->jc_ready_o;
       const uint64_t rsp = top_->js_rsp_o;
+      scan_ready1_ = false;
       if (kind_ == kScanAccess) {
         if (!captured_ready_) ++n_ready0_;
+        scan_ready1_ = captured_ready_ && !short_scan_ && !tck_shadow();
         if (captured_ready_ && !sys_shadow()) {
           ++n_rsp_checked_;
           IW_CHECK(chk_, rsp == rsp_model_,
@@ -284,8 +336,14 @@ void Bench::tck_rise() {
         }
       }
       rti1_candidate_ = false;
-      window = kind_ != kScanLenSelect;
-      record_ = ((uint64_t)captured_ready_ << 37) | (captured_ready_ ? rsp : 0);
+      // The window opens on the edge leaving Capture-DR of the debug chain, where the
+      // chain captures {READY, response} (a short scan stands for a full one and holds
+      // its record from here). The select register's scan leaves the chain alone.
+      window = debug_chain;
+      if (debug_chain) {
+        record_ = ((uint64_t)captured_ready_ << 37) | (captured_ready_ ? rsp : 0);
+        if (short_scan_ && shifts_planned_ == 0) record_ = target_;
+      }
       next = shifts_planned_ == 0 ? kExit1Dr : kShiftDr;
       shifted_ = 0;
       // TRST_n somewhere in the shift that follows.
@@ -294,10 +352,15 @@ void Bench::tck_rise() {
       break;
     }
     case kShiftDr: {
-      // TDI enters the MSB; after 38 shifts the register holds the target record.
-      const uint64_t tdi = (target_ >> shifted_) & 1;
-      record_ = ((record_ >> 1) | (tdi << 37)) & kRecMask;
-      if (++shifted_ >= shifts_planned_) next = kExit1Dr;
+      // TDI enters the MSB; after 38 shifts the debug chain holds the target record.
+      if (debug_chain) {
+        const uint64_t tdi = (target_ >> shifted_) & 1;
+        record_ = ((record_ >> 1) | (tdi << 37)) & kRecMask;
+      }
+      if (++shifted_ >= shifts_planned_) {
+        next = kExit1Dr;
+        if (short_scan_) record_ = target_;
+      }
       break;
     }
     case kExit1Dr:
@@ -305,8 +368,15 @@ void Bench::tck_rise() {
       break;
     case kUpdateDr:
       window = false;
+      if (kind_ == kScanAccess) {
+        ++scans_this_target_;
+        if (max_scans_per_access_ > 0 && scans_this_target_ == max_scans_per_access_ + 1)
+          chk_.fail("access %010" PRIx64 " not executed after %" PRIu64
+                    " scans: the debugger's retries are locked out",
+                    target_, max_scans_per_access_);
+      }
       // The debugger moves on after a launch and repeats the scan after READY=0.
-      if (kind_ == kScanAccess && top_->tr_launch_i) target_ = new_target();
+      if (kind_ == kScanAccess && top_->tr_launch_i) target_done();
       plan_scan();
       next = rti_planned_ == 0 && !draining_ ? kSelectDr : kRunIdle;
       break;
@@ -321,8 +391,30 @@ void Bench::tck_rise() {
       }
       break;
   }
+  const bool req_at_edge = top_->jc_req_o;
+  const uint64_t record_at_edge = top_->tr_record_i;
+  const uint64_t pay_before = top_->jc_payload_o;
   top_->tck_i = 1;
   settle();
+  const uint64_t pay_after = top_->jc_payload_o;
+
+  // The record bits are rising-edge flops loaded from the TAP's record while req is low
+  // and frozen while it is high; the event bits are falling-edge flops.
+  if (req_at_edge) {
+    IW_CHECK(chk_, (pay_after & kRecMask) == (pay_before & kRecMask),
+             "payload record changed on a rising TCK edge with req high: %010" PRIx64
+             " -> %010" PRIx64,
+             pay_before & kRecMask, pay_after & kRecMask);
+  } else {
+    IW_CHECK(chk_, (pay_after & kRecMask) == record_at_edge,
+             "payload record %010" PRIx64 " not loaded from the TAP's record %010" PRIx64
+             " on a rising TCK edge with req low",
+             pay_after & kRecMask, record_at_edge);
+    if ((ack_hist_ & 1) && (pay_after & kRecMask) != (pay_before & kRecMask))
+      ++n_record_reload_ack_;
+  }
+  IW_CHECK(chk_, (pay_after >> kPayAccessBit) == (pay_before >> kPayAccessBit),
+           "ACCESS/LEN/OVERRUN bits changed on a rising TCK edge");
 
   state_ = next;
   top_->tr_window_i = window;
@@ -331,11 +423,12 @@ void Bench::tck_rise() {
   top_->tr_len_err_i = 0;
   if (state_ == kUpdateDr) {
     update_fall_pending_ = true;
+    // The TAP's record does not change on the edge entering Update-DR.
+    IW_CHECK(chk_, record_ == record_model_before && record_ == record_at_edge,
+             "testbench: the TAP model changed its record entering Update-DR");
     // TRST_n between this rising edge and the falling edge that would sample it.
     maybe_schedule_trst(sched_.now(), tck_period_ / 4, p_trst_ * 0.4);
     if (kind_ == kScanAccess) {
-      // A short scan stands for a 38-bit one; only the unit's inputs matter here.
-      if (short_scan_) record_ = target_;
       if (captured_ready_ || rogue_) top_->tr_launch_i = 1;
       else top_->tr_overrun_i = 1;
     } else {
@@ -352,26 +445,32 @@ void Bench::tck_rise() {
   top_->tr_record_i = record_;
   settle();
 
-  // READY as it stands: !req | ack_sync.
-  if (top_->rst_ni) {
-    const bool req = top_->jc_req_o;
-    const bool ready = top_->jc_ready_o;
+  // READY as it stands: 0 while the TCK half is held in reset, else !req | ack_sync.
+  const bool req = top_->jc_req_o;
+  const bool ready = top_->jc_ready_o;
+  if (tck_in_reset()) {
+    ++n_ready_reset_checked_;
+    IW_CHECK(chk_, !ready, "jc_ready_o=1 while the channel's TCK half is held in reset");
+  } else {
     if (!req) IW_CHECK(chk_, ready, "jc_ready_o=0 with jc_req_o=0");
     else if ((ack_hist_ & 0xF) == 0xF) IW_CHECK(chk_, ready, "jc_ready_o=0 with ack seen");
     else if ((ack_hist_ & 0xF) == 0) IW_CHECK(chk_, !ready, "jc_ready_o=1 with no ack seen");
   }
 }
 
-// Falling TCK: the channel's TCK half samples the Update-DR outputs.
+// Falling TCK: the channel's TCK half samples the Update-DR outputs and the window.
 void Bench::tck_fall() {
   ++tck_falls_;
   const bool shadow = tck_shadow();
+  const bool in_reset = tck_in_reset();
   const bool req_before = top_->jc_req_o;
   const bool ready_before = top_->jc_ready_o;
   const bool launch = top_->tr_launch_i;
   const bool ovr_in = top_->tr_overrun_i;
   const bool len_in = top_->tr_len_err_i;
+  const bool window = top_->tr_window_i;
   const uint64_t record = top_->tr_record_i;
+  const uint64_t pay_before = top_->jc_payload_o;
   // Channel in flight = req | ack_sync; ack_sync is known once four TCK samples agree.
   const bool def_free = !req_before && (ack_hist_ & 0xF) == 0 && !shadow;
   const bool def_busy = req_before || (ack_hist_ & 0xF) == 0xF;
@@ -384,18 +483,23 @@ void Bench::tck_fall() {
   const uint64_t pay = top_->jc_payload_o;
   const bool rose = !req_before && req_after;
 
+  if (in_reset) {
+    IW_CHECK(chk_, !req_after, "jc_req_o=1 while the channel's TCK half is held in reset");
+    IW_CHECK(chk_, !top_->jc_ready_o,
+             "jc_ready_o=1 while the channel's TCK half is held in reset");
+  }
   if (!shadow) {
     if (req_before && !req_after)
       IW_CHECK(chk_, ready_before, "jc_req_o fell before the ack was seen");
     if (req_before && ready_before)
       IW_CHECK(chk_, !req_after, "jc_req_o held after the ack was seen");
   }
-  if (!shadow && !req_before && def_free) in_handshake_ = false;
-  if (!rose && in_handshake_) {
-    IW_CHECK(chk_, pay == last_payload_,
-             "payload changed during a handshake: %011" PRIx64 " -> %011" PRIx64, last_payload_,
-             pay);
-  }
+  // Record bits are rising-edge flops; the event bits are written only with req rising.
+  IW_CHECK(chk_, (pay & kRecMask) == (pay_before & kRecMask),
+           "payload record changed on a falling TCK edge");
+  if (!shadow && !rose)
+    IW_CHECK(chk_, (pay >> kPayAccessBit) == (pay_before >> kPayAccessBit),
+             "ACCESS/LEN/OVERRUN bits changed on a falling edge that did not raise req");
 
   const bool p_access = (pay >> kPayAccessBit) & 1;
   const bool p_len = (pay >> kPayLenBit) & 1;
@@ -404,27 +508,48 @@ void Bench::tck_fall() {
   if (launch) {
     if (rose) {
       IW_CHECK(chk_, p_access, "launch on a free channel sent without ACCESS");
-      IW_CHECK(chk_, (pay & kRecMask) == record,
-               "payload record %010" PRIx64 " differs from the launched record %010" PRIx64,
-               pay & kRecMask, record);
+      // A launch carries the record shifted in by its own scan.
+      IW_CHECK(chk_, (pay & kRecMask) == record && record == target_,
+               "payload record %010" PRIx64 " differs from the launched record %010" PRIx64
+               " (scan shifted %010" PRIx64 ")",
+               pay & kRecMask, record, target_);
     } else {
       if (!shadow) IW_CHECK(chk_, !def_free, "launch on a free channel was not sent");
       if (def_busy) ++n_launch_in_flight_;
-      add_event(pend_ovr_, !shadow);
-      ++n_ovr_events_;
     }
   } else if (rose) {
     IW_CHECK(chk_, !p_access, "request with ACCESS but no launch");
   }
-  if (ovr_in) {
-    add_event(pend_ovr_, !shadow);
-    ++n_ovr_events_;
+
+  // Overrun rule: the first dropped debug-chain Update-DR after an executed access (or
+  // after the channel's reset) raises the event; further drops before the next executed
+  // access raise none. A drop while the TCK half is held in reset is not seen at all.
+  const bool taken = launch && rose;
+  const bool drop = !in_reset && ((launch && !rose) || ovr_in);
+  if (taken) {
+    run_state_ = kRunNone;
+  } else if (drop) {
+    ++n_drops_;
+    if (run_state_ == kRunDropped) {
+      ++n_later_drops_;
+    } else {
+      add_event(pend_ovr_, !shadow && run_state_ == kRunNone);
+      ++n_ovr_events_;
+      run_state_ = shadow ? kRunUnknown : kRunDropped;
+    }
   }
-  if (len_in) {
+  if (len_in && !in_reset) {
     add_event(pend_len_, !shadow);
     ++n_len_events_;
   }
 
+  // Pending events ride on the next request; with none, an event-only request leaves on
+  // the first falling edge with the channel free and the TAP's access window closed.
+  // The specification also lets them leave on the Update-DR falling edge of a scan
+  // that launches no access (dropped or of the wrong length).
+  const bool no_access_update = is_update && !taken && (launch || ovr_in || len_in);
+  const bool window_shut = !window || no_access_update;
+  bool held = false;
   auto settle_events = [&](std::vector<Event>& list, bool carried, const char* name) {
     if (carried) {
       IW_CHECK(chk_, !list.empty(), "request carries %s with no %s event raised", name, name);
@@ -433,10 +558,13 @@ void Bench::tck_fall() {
     }
     for (Event& e : list) {
       if (!e.mandatory) continue;
-      if (rose || def_free) {
-        chk_.fail("%s event of TCK fall %" PRIu64 " not sent on the free channel at fall %" PRIu64,
-                  name, e.fall, tck_falls_);
+      if (rose || (def_free && window_shut)) {
+        chk_.fail("%s event of TCK fall %" PRIu64 " not sent on the free channel at fall %" PRIu64
+                  " (window %d, %s)",
+                  name, e.fall, tck_falls_, window, rose ? "left off a request" : "no request");
         e.mandatory = false;  // one report per event
+      } else if (def_free && !window_shut) {
+        held = true;
       }
     }
   };
@@ -445,6 +573,15 @@ void Bench::tck_fall() {
     if (cur_valid_ && !cur_.done())
       chk_.fail("new request launched before the previous one was performed");
     IW_CHECK(chk_, p_access || p_len || p_ovr, "request with no access and no event");
+    if (!p_access) {
+      ++n_event_only_checked_;
+      IW_CHECK(chk_, window_shut,
+               "event-only request (len=%d ovr=%d) launched while the access window is open "
+               "(TAP in %s, launch=%d overrun=%d len_err=%d, payload %011" PRIx64 ")",
+               p_len, p_ovr, kTapStateName[state_], launch, ovr_in, len_in, pay);
+    } else if (p_len || p_ovr) {
+      ++n_events_on_access_;
+    }
     settle_events(pend_len_, p_len, "LEN");
     settle_events(pend_ovr_, p_ovr, "OVERRUN");
     cur_ = Request{};
@@ -458,7 +595,6 @@ void Bench::tck_fall() {
     deadline_reported_ = false;
     if (!p_access) ++n_event_only_;
     have_payload_ = true;
-    in_handshake_ = true;
     last_payload_ = pay;
     last_launch_fall_ = tck_falls_;
     // TRST_n at a random point of this handshake.
@@ -470,11 +606,23 @@ void Bench::tck_fall() {
     settle_events(pend_len_, false, "LEN");
     settle_events(pend_ovr_, false, "OVERRUN");
   }
+  if (held) ++n_held_by_window_;
   if (is_update) {
     // The next capture must show READY=1 after one idle TCK when this scan's own
     // request went out here and nothing else follows it.
     prev_update_fall_ = tck_falls_;
     rti1_candidate_ = rose && launch && !shadow;
+    // A real scan that captured READY=1 is executed: the window kept the channel free.
+    if (kind_ == kScanAccess && scan_ready1_ && !shadow) {
+      ++n_ready1_scans_;
+      if (!taken) {
+        ++n_ready1_dropped_;
+        chk_.fail("scan %010" PRIx64 " captured READY=1 but its Update-DR was dropped (req "
+                  "%d, ack seen %d)",
+                  target_, req_before, (int)(ack_hist_ & 1));
+      }
+    }
+    scan_ready1_ = false;
   }
   if (draining_) ++drain_falls_;
 }
@@ -496,9 +644,12 @@ void Bench::sys_rise() {
   if (len) ++n_len_pulses_;
   if (ovr) ++n_ovr_pulses_;
 
+  // The whole payload is static while req is high: the record is frozen and the event
+  // bits were written with req.
   if (top_->jc_req_o && have_payload_)
     IW_CHECK(chk_, (uint64_t)top_->jc_payload_o == last_payload_,
-             "payload not static while req is high");
+             "payload not static while req is high: %011" PRIx64 ", launched %011" PRIx64,
+             (uint64_t)top_->jc_payload_o, last_payload_);
 
   // Before the first release, the system half's reset comes from the synchronizer's
   // random initial state and may not have fallen in simulation: the units see it only
@@ -524,8 +675,9 @@ void Bench::sys_rise() {
                  write == exp_write && addr == exp_addr && (!write || wdata == exp_data),
                  "access w=%d a=%02x d=%08x, record %010" PRIx64, write, addr, wdata,
                  cur_.record);
+        ++exec_count_[cur_.record];
         // The TAP's shift register may already hold the next scan's bits: a payload
-        // that is not held for the handshake would show them, mixed with this one's.
+        // that is not held while req is high would show them, mixed with this one's.
         if (((uint64_t)top_->tr_record_i & kRecMask) != cur_.record) ++n_record_moving_;
         const uint64_t landing = sys_edges_ - cur_.launch_sys_edge;
         if (cur_.launch_sys_edge >= sys_release_edge_ + 2) {
@@ -610,6 +762,8 @@ void Bench::tick() {
     tck_rises_since_release_ = 0;
     sys_edges_since_release_ = 0;
     sys_release_edge_ = sys_edges_;
+    // The TCK half stays in reset until two rising TCK edges have passed.
+    IW_CHECK(chk_, !top_->jc_ready_o, "jc_ready_o=1 at the release of rst_ni");
   }
   if (next_reset_ps_ <= now && !draining_) {
     if (cur_valid_ && !cur_.done()) {
@@ -617,10 +771,11 @@ void Bench::tick() {
       ++n_dropped_;
     }
     cur_valid_ = false;
-    in_handshake_ = false;
     pend_len_.clear();
     pend_ovr_.clear();
+    run_state_ = kRunNone;
     rti1_candidate_ = false;
+    scan_ready1_ = false;
     ack_hist_ = 0;
     top_->rst_ni = 0;
     settle();
@@ -628,6 +783,7 @@ void Bench::tick() {
     ++n_resets_;
     IW_CHECK(chk_, !top_->jc_req_o && !top_->jc_ack_o && !top_->js_acc_valid_o,
              "reset did not clear both channel halves");
+    IW_CHECK(chk_, !top_->jc_ready_o, "jc_ready_o=1 with rst_ni low");
     reset_release_ps_ = now + rng_.range(3000, 600000);
     next_reset_ps_ = reset_every_ps_ ? reset_release_ps_ +
                                            rng_.range(reset_every_ps_ / 4, reset_every_ps_ * 2)
@@ -694,6 +850,25 @@ int Bench::finish() {
   if (cur_valid_ && !cur_.done())
     chk_.fail("last request (acc=%d len=%d ovr=%d) never performed", cur_.access, cur_.len,
               cur_.ovr);
+  // The access the debugger was still repeating counts towards the worst.
+  if (scans_this_target_ > scans_per_target_worst_) scans_per_target_worst_ = scans_this_target_;
+  // Every access the debugger finished was executed exactly once, and nothing else was.
+  uint64_t n_once_checked = 0;
+  if (track_once_) {
+    std::map<uint64_t, int> issued_count;
+    for (uint64_t rec : issued_) ++issued_count[rec];
+    for (const auto& [rec, times] : issued_count) {
+      const auto it = exec_count_.find(rec);
+      const int executed = it == exec_count_.end() ? 0 : it->second;
+      ++n_once_checked;
+      IW_CHECK(chk_, executed == times,
+               "access %010" PRIx64 " finished by the debugger %d times, executed %d times", rec,
+               times, executed);
+    }
+    for (const auto& [rec, times] : exec_count_)
+      IW_CHECK(chk_, issued_count.count(rec), "access %010" PRIx64 " executed %d times, never "
+               "finished by the debugger", rec, times);
+  }
   std::printf("INFO jchan: %" PRIu64 " accesses (%" PRIu64 " reads), %" PRIu64
               " READY=0 captures, %" PRIu64 " launches found in flight, LEN events %" PRIu64
               " -> pulses %" PRIu64 ", OVERRUN events %" PRIu64 " -> pulses %" PRIu64 ", %" PRIu64
@@ -710,23 +885,52 @@ int Bench::finish() {
               " mid-shift, %" PRIu64 " with a request outstanding\n",
               n_record_moving_, n_trst_, n_trst_cancel_launch_, n_trst_mid_shift_,
               n_trst_in_flight_);
+  std::printf("INFO jchan: overrun rule: %" PRIu64 " dropped Update-DRs, %" PRIu64
+              " later in a run (no event); window: %" PRIu64
+              " falls holding events with the channel free, %" PRIu64
+              " event-only requests checked outside it, %" PRIu64
+              " accesses carrying events; %" PRIu64
+              " record reloads with the system's ack still high; %" PRIu64
+              " READY checks in reset\n",
+              n_drops_, n_later_drops_, n_held_by_window_, n_event_only_checked_,
+              n_events_on_access_, n_record_reload_ack_, n_ready_reset_checked_);
+  std::printf("INFO jchan: %" PRIu64 " READY=1 scans, %" PRIu64 " of them dropped; %" PRIu64
+              " accesses finished, at most %" PRIu64 " scans for one; %" PRIu64
+              " checked executed exactly once%s\n",
+              n_ready1_scans_, n_ready1_dropped_, n_targets_done_, scans_per_target_worst_,
+              n_once_checked, track_once_ ? "" : " (not tracked: resets, TRST_n or short scans)");
+  std::printf("INFO jchan: clock ratio %.2f (system %" PRIu64 " ps, TCK %" PRIu64 " ps), %" PRIu64
+              " accesses\n",
+              (double)tck_period_ / (double)sys_period_, sys_period_, tck_period_, n_access_);
   std::printf("MEASURE jtag_landing_worst=%" PRIu64 "\n", landing_worst_);
   std::printf("MEASURE jtag_ready0_per_access=%.2f\n",
               n_access_ ? (double)n_ready0_ / (double)n_access_ : 0.0);
+  std::printf("MEASURE jtag_ready1_dropped=%" PRIu64 "\n", n_ready1_dropped_);
+  if (rti_fixed_ > 0) std::printf("MEASURE jtag_scans_per_access_worst=%" PRIu64 "\n",
+                                  scans_per_target_worst_);
   // The run must have reached what it was set up for.
   IW_CHECK(chk_, n_access_ >= accesses_target_, "only %" PRIu64 " accesses performed", n_access_);
   IW_CHECK(chk_, landing_worst_ > 0, "no landing measured");
+  IW_CHECK(chk_, n_ready1_scans_ > 0, "no READY=1 scan checked");
+  IW_CHECK(chk_, n_ready1_dropped_ == 0, "%" PRIu64 " READY=1 scans dropped", n_ready1_dropped_);
+  if (track_once_) IW_CHECK(chk_, n_once_checked > 0, "no access checked for exactly once");
   if (p_len_ > 0) IW_CHECK(chk_, n_len_pulses_ > 0, "no LEN event reached the system side");
   if (p_rogue_ > 0 || p_short_ > 0)
     IW_CHECK(chk_, n_launch_in_flight_ > 0, "no launch found the channel in flight");
   if (p_tck_stop_ > 0)
     IW_CHECK(chk_, n_done_tck_stopped_ > 0, "no request completed with TCK stopped");
-  if (reset_every_ps_ > 0 || p_reset_hit_ > 0)
+  if (reset_every_ps_ > 0 || p_reset_hit_ > 0) {
     IW_CHECK(chk_, n_reset_mid_ > 0, "no reset hit a request in flight");
+    IW_CHECK(chk_, n_ready_reset_checked_ > 0, "READY not checked in reset");
+  }
   if (check_rti1_ready_) IW_CHECK(chk_, n_rti1_checked_ > 0, "READY after one idle TCK not checked");
   if (args_.has("expect_ready0")) IW_CHECK(chk_, n_ready0_ > 0, "no READY=0 capture");
   if (args_.has("expect_record_moving"))
     IW_CHECK(chk_, n_record_moving_ > 0, "no access while the TAP's record had moved on");
+  if (args_.has("expect_later_drop"))
+    IW_CHECK(chk_, n_later_drops_ > 0, "no second drop in a run of dropped scans");
+  if (args_.has("expect_window_hold"))
+    IW_CHECK(chk_, n_held_by_window_ > 0, "no event held by the access window");
   if (p_trst_ > 0) {
     IW_CHECK(chk_, n_trst_cancel_launch_ > 0, "no TRST_n between a launch's rising and falling edge");
     IW_CHECK(chk_, n_trst_mid_shift_ > 0, "no TRST_n mid-shift");

@@ -1,5 +1,6 @@
 // JTAG request channel test wrapper: the TCK half and the system half wired as in
-// the top level, the system half behind its reset synchronizer.
+// the top level, the system half behind its reset synchronizer; both halves see the
+// TAP's access window.
 module tb_jchan (
     input  wire        clk_i,
     input  wire        tck_i,
@@ -38,6 +39,7 @@ module tb_jchan (
       .tr_launch_i (tr_launch_i),
       .tr_overrun_i(tr_overrun_i),
       .tr_len_err_i(tr_len_err_i),
+      .tr_window_i (tr_window_i),
       .jc_ack_i    (jc_ack_o),
       .jc_req_o    (jc_req_o),
       .jc_payload_o(jc_payload_o),
