@@ -168,6 +168,10 @@ class JtagDriver {
   }
 
   int clock() const { return tck_; }
+  // Extra delay before the first TCK edge of each burst: a testbench sets it per seed
+  // so that TCK's phase against the other clocks is random and not tied to the moment
+  // the burst was queued.
+  void set_start_phase(uint64_t ps) { start_phase_ps_ = ps; }
   bool tms() const { return tms_; }
   bool tdi() const { return tdi_; }
   bool trst_n() const { return trst_n_; }
@@ -408,7 +412,7 @@ class JtagDriver {
     Item& head = queue_.front();
     if (head.kind == Item::kBit) {
       bool changed = drive_head();
-      sched_.start(tck_, sched_.period(tck_) / 2);
+      sched_.start(tck_, sched_.period(tck_) / 2 + start_phase_ps_);
       return changed;
     }
     special_busy_ = true;
@@ -467,6 +471,7 @@ class JtagDriver {
   std::vector<Scan> scans_;
   bool trst_since_fall_ = true;
   uint64_t edges_ = 0;
+  uint64_t start_phase_ps_ = 0;
 };
 
 }  // namespace iw

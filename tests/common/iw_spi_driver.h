@@ -85,6 +85,12 @@ class SpiDriver {
   }
 
   int clock() const { return sclk_; }
+  // Least delay from queueing a frame (with the bus idle) to its CS_n fall: a testbench
+  // sets it per seed so that CS_n's phase against clk_i is random.
+  void set_start_phase(uint64_t ps) { start_phase_ps_ = ps; }
+  // The frame being shifted (-1 between frames) and its rising SCLK edges so far.
+  int active() const { return active_; }
+  size_t edges_in_frame() const { return count_; }
   bool cs_n() const { return cs_n_; }
   bool mosi() const { return mosi_; }
   bool idle() const { return queue_.empty() && active_ < 0 && !waiting_; }
@@ -147,8 +153,9 @@ class SpiDriver {
     if (active_ >= 0 || waiting_ || queue_.empty()) return;
     uint64_t now = sched_.now();
     uint64_t due = last_rise_ps_ + frames_[queue_.front()].timing.gap_ps;
+    uint64_t soonest = now + (start_phase_ps_ ? start_phase_ps_ : 1);
     waiting_ = true;
-    timers_.after(due > now ? due - now : 1, [this] { cs_fall(); });
+    timers_.after((due > soonest ? due : soonest) - now, [this] { cs_fall(); });
   }
   void cs_fall() {
     waiting_ = false;
@@ -189,6 +196,7 @@ class SpiDriver {
   bool waiting_ = false;
   size_t count_ = 0;
   uint64_t last_rise_ps_ = 0;
+  uint64_t start_phase_ps_ = 0;
 };
 
 }  // namespace iw

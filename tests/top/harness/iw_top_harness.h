@@ -3,7 +3,9 @@
 // reference model on every clk_i rising edge. The model is aligned on the arbitrated
 // access seen at the register file's port; every access must carry the record that a
 // host sent, once, within the specification's 4-clock budget; outputs, JTAG captures and
-// SPI responses are compared against the model and the specification's layouts.
+// SPI responses are compared against the model and the specification's layouts. SPI
+// frames are refused or executed by the JTAG access-window rule, and a system reset
+// drops what is in flight, as the specification's crossing and reset rules say.
 #pragma once
 
 #include <verilated.h>
@@ -33,6 +35,8 @@ constexpr int kLandingBudget = 4;  // a write reaches the comparators within 4 c
 // An event pulse (length, overrun, frame, busy) rides the same crossings as an access;
 // the specification gives it no figure of its own, so the harness allows 8 clocks.
 constexpr int kEventWindow = 8;
+// Falling TCK edges within which a JTAG event held for a busy channel must leave.
+constexpr int kEventTckFalls = 6;
 
 constexpr int kSpiBusyBit = 39, kSpiErrorBit = 38, kSpiDoneBit = 37;
 
@@ -59,6 +63,11 @@ inline const char* event_name(int k) {
 // SPI frame tags.
 constexpr uint64_t kTagExpectBusy = 1;  // the frame overlaps a JTAG access window
 
+// How an SPI frame's CS_n-low period lies against the JTAG access windows: clear of
+// every window, overlapping one, or too close to a window's edge for the synchronizers
+// to decide (either outcome is then accepted).
+enum WindowOverlap { kClear, kMaybe, kOverlap };
+
 class Harness {
  public:
   Harness(int argc, char** argv, const std::string& name)
@@ -79,8 +88,12 @@ class Harness {
     trace_ = args.has("trace");
     rated_ = args.num("clk_ps", kClkPs) == kClkPs && args.num("tck_ps", kTckPs) == kTckPs &&
              args.num("sclk_ps", kSclkPs) == kSclkPs;
+    clk_jitter_ps_ = jitter(args.num("clk_ps", kClkPs));
+    jtag.set_start_phase(rng.range(0, kClkPs - 1));
+    spi.set_start_phase(rng.range(1, kClkPs - 1));
     jtag.on_capture_dr = [this](int reg, bool idle) { on_capture(reg, idle); };
     jtag.on_update = [this](const iw::JtagDriver::UpdateEvent& ev) { on_update(ev); };
+    jtag.on_trst = [this]() { close_window(); };
     spi.on_cs_fall = [this](const iw::SpiDriver::Frame& f) { on_cs_fall(f); };
     spi.on_cs_rise = [this](const iw::SpiDriver::Frame& f) { on_cs_rise(f); };
     power_up();
@@ -160,9 +173,13 @@ class Harness {
   }
 
   // ---- SPI host --------------------------------------------------------------------
+  // CS_n high time, from the previous CS_n rise: 30% of the frames at t_CSH(min). With
+  // clk_i jitter the minimum is widened by the worst drift of 12 half periods, so that
+  // CS_n high still spans 6 rising clk_i edges.
+  uint64_t csh_min_ps() const { return kCshMinPs + 12 * clk_jitter_ps_; }
   iw::SpiDriver::Timing spi_timing() {
     iw::SpiDriver::Timing t;
-    t.gap_ps = rng.chance(0.3) ? kCshMinPs : kCshMinPs + rng.range(0, 20000);
+    t.gap_ps = rng.chance(0.3) ? csh_min_ps() : csh_min_ps() + rng.range(0, 20000);
     t.lead_ps = kSclkPs / 2 + rng.range(0, 5000);
     t.lag_ps = kSclkPs / 2 + rng.range(0, 5000);
     return t;
@@ -203,6 +220,26 @@ class Harness {
     IW_CHECK(chk, accesses_ > 0, "no register access was observed");
     std::printf("MEASURE landing_worst=%d\n", landing_worst_);
     std::printf("MEASURE accesses=%llu\n", (unsigned long long)accesses_);
+    if (wp_halts_)
+      std::printf("MEASURE wp_halts=%llu break_latency_worst=%d\n", (unsigned long long)wp_halts_,
+                  break_latency_worst_);
+    if (spi_frames_ > 1)
+      std::printf("MEASURE spi_frames=%llu csh_min_clocks=%d csh_at_min=%llu\n",
+                  (unsigned long long)spi_frames_, csh_min_clocks_,
+                  (unsigned long long)csh_at_min_);
+    if (spi_refused_ || spi_maybe_)
+      std::printf("MEASURE spi_refused=%llu spi_window_undecided=%llu\n",
+                  (unsigned long long)spi_refused_, (unsigned long long)spi_maybe_);
+    if (events_seen_[0] || events_seen_[1] || events_seen_[2] || events_seen_[3])
+      std::printf("MEASURE events JTAG_LEN=%llu JTAG_OVERRUN=%llu SPI_FRAME=%llu SPI_BUSY=%llu\n",
+                  (unsigned long long)events_seen_[0], (unsigned long long)events_seen_[1],
+                  (unsigned long long)events_seen_[2], (unsigned long long)events_seen_[3]);
+    if (jtag_undecided_drops)
+      std::printf("MEASURE jtag_ready1_dropped=%llu\n", (unsigned long long)jtag_undecided_drops);
+    if (resets_ > 1)
+      std::printf("MEASURE resets=%llu dropped_jtag=%llu dropped_spi=%llu dropped_events=%llu\n",
+                  (unsigned long long)(resets_ - 1), (unsigned long long)dropped_jtag_,
+                  (unsigned long long)dropped_spi_, (unsigned long long)dropped_events_);
     int rc = chk.finish();
     return rc;
   }
@@ -212,6 +249,8 @@ class Harness {
   // bus cycle and chip inputs; defaults: a random bus that stalls while break_o is 1,
   // and an idle mailbox chip.
   std::function<void(iw::BusPins&)> bus_gen;
+  // The default sequencer, for a bus_gen that adds cycles of its own.
+  void random_bus(iw::BusPins& b) { default_bus(b); }
   std::function<void(iw::ChipPins&)> chip_gen;
   std::function<void()> on_cycle;  // after the model compare of each rising edge
 
@@ -223,6 +262,25 @@ class Harness {
   uint64_t last_jtag_update_cyc = 0, last_spi_rise_cyc = 0;
   // Clocks allowed for an event pulse; a test raises it where the channel is slowed.
   int event_window = kEventWindow;
+  // The default sequencer stalls while break_o is high, and the harness fails a bus
+  // cycle driven then; a test that shows the bus to a halted design sets this.
+  bool bus_may_run_while_halted = false;
+
+  // System reset bookkeeping, for tests that assert rst_ni mid-traffic.
+  struct ResetRecord {
+    uint64_t cycle;
+    int jtag_in_flight;  // launched JTAG requests not yet executed
+    int spi_in_flight;   // committed-pending SPI frames, plus one if CS_n was low
+    bool spi_mid_frame;
+    bool bus_valid;
+    bool jtag_shifting;  // the TAP was in Shift-DR or Shift-IR
+  };
+  std::vector<ResetRecord> reset_log;
+  // The TCK half of the request channel is out of reset: rst_ni high and two rising
+  // TCK edges since its release (its reset synchronizer); the count stops at 3.
+  bool tck_half_active() const { return rst_n_ && tck_rst_edges_ >= 2; }
+  uint64_t jtag_updates_in_reset = 0;  // debug or select Update-DRs the channel dropped
+  uint64_t jtag_undecided_drops = 0;   // READY=1 scans dropped where the harness allowed it
 
  private:
   std::unique_ptr<VerilatedContext> ctx_;
@@ -248,10 +306,25 @@ class Harness {
     uint64_t ev_cyc;
     bool jtag;
     int frame;
+    // SPI only: the frame's CS_n-low period, for the JTAG access-window rule.
+    uint64_t cs_fall_ps = 0, cs_rise_ps = 0;
+    bool expect_busy = false;    // tagged by the test: must be refused
+    bool may_frame_err = false;  // CS_n fell too near a reset release to decide
+    // JTAG only: captured READY=1, but its Update-DR came where the harness can't be sure
+    // the channel was free (a handshake not surely back to idle, or the channel's first
+    // edge out of reset), so it may be dropped instead, under the overrun rule.
+    bool may_drop = false;
+  };
+  struct Window {
+    uint64_t open_ps;
+    uint64_t close_ps;   // valid once closed
+    uint64_t update_ps;  // Update-DR fall of the scan, 0 if none
+    bool open;
   };
   struct ExpEvent {
     int kind;
     uint64_t ev_cyc;
+    int tck_falls = 0;  // JTAG events: falling TCK edges seen since the Update-DR
   };
 
   uint64_t jitter(uint64_t period) { return period * args.num("jitter_pct", 0) / 200; }
@@ -297,18 +370,46 @@ class Harness {
     timers.after(ps, [this] { set_rst(true); });
   }
   void set_rst(bool level) {
+    if (level == rst_n_) return;
     rst_n_ = level;
+    if (trace_) std::printf("TRACE %llu rst_ni %d\n", (unsigned long long)sched.now(), (int)level);
     if (!level) {
+      // Everything in flight is dropped: the system side and both channel halves reset.
+      if (resets_ > 0) {
+        ResetRecord r{cyc_, 0, 0, spi.in_frame(), bus.valid,
+                      jtag.state() == iw::tap::kShiftDr || jtag.state() == iw::tap::kShiftIr};
+        for (const auto& e : exp_acc_) ++(e.jtag ? r.jtag_in_flight : r.spi_in_flight);
+        if (r.spi_mid_frame) ++r.spi_in_flight;
+        dropped_jtag_ += r.jtag_in_flight;
+        dropped_spi_ += r.spi_in_flight;
+        dropped_events_ += exp_ev_.size();
+        reset_log.push_back(r);
+      }
       release_edges_ = 0;
+      tck_rst_edges_ = 0;
       exp_acc_.clear();
       exp_ev_.clear();
       jtag_rsp_ = 0;
       spi_prev_rsp_ = 0;
       spi_prev_pending_ = false;
-      if (spi.in_frame()) spi_reset_in_frame_ = true;
+      ovr_raised_ = false;
+      hs_phase_ = kHsIdle;
+      if (spi.in_frame()) {
+        // The frame state is cleared and held until CS_n rises: the frame is dropped, and
+        // MISO shows the cleared response from here on.
+        frame_reset_touched_ = true;
+        frame_miso_zero_from_ = std::min(frame_miso_zero_from_, spi.edges_in_frame());
+      }
       ++resets_;
+    } else {
+      rst_rise_ps_ = sched.now();
     }
     apply_async_pins();
+  }
+  // After a system reset the SCLK frame reset is held until the synchronized CS_n is
+  // seen high: a CS_n fall within 8 clocks of the release may come before or after that.
+  bool cs_fall_undecided() const {
+    return rst_n_ && resets_ > 1 && sched.now() <= rst_rise_ps_ + 8 * sched.period(clk_id);
   }
   void apply_sys_pins() {
     top_->bus_valid_i = bus.valid;
@@ -352,9 +453,30 @@ class Harness {
     if (e.clock == clk_id) {
       clk_edge(e.rising);
     } else if (e.clock == jtag.clock()) {
+      int state_before = jtag.state();
       jtag.pre_edge(e, top_->tdo_o, top_->tdo_oe_o);
+      if (e.rising) {
+        if (rst_n_ && tck_rst_edges_ < 3) ++tck_rst_edges_;
+        if ((hs_phase_ == kHsServed || hs_phase_ == kHsAckLow) && ++hs_count_ >= 3)
+          hs_phase_ = hs_phase_ == kHsServed ? kHsAckSeen : kHsIdle;
+        // tr_window clears on the rising edge that leaves Update-DR.
+        if (state_before == iw::tap::kUpdateDr) close_window();
+      }
       top_->tck_i = e.rising;
       top_->eval();
+      // A held JTAG event leaves on the first falling TCK edge with the channel free and
+      // the access window closed (or rides on the access of the scan that holds the
+      // window open): at the rated clocks, with the synchronizers' extra cycle, within
+      // kEventTckFalls falling edges with the window closed. Its event window starts on
+      // the last of them.
+      if (!e.rising && hs_phase_ == kHsAckSeen) {
+        hs_phase_ = kHsReqLow;
+        hs_count_ = 0;
+      }
+      if (!e.rising && !(windows_.size() && windows_.back().open))
+        for (auto& x : exp_ev_)
+          if ((x.kind == kEvJtagLen || x.kind == kEvJtagOverrun) && ++x.tck_falls <= kEventTckFalls)
+            x.ev_cyc = cyc_;
       jtag.post_edge(e);
       apply_async_pins();
     } else if (e.clock == spi.clock()) {
@@ -387,9 +509,18 @@ class Harness {
                        (bool)top_->obs_spi_frame_o, (bool)top_->obs_spi_busy_o};
     iw::BusPins pins = bus;
     iw::ChipPins chip_pins = chip;
+    if (trace_ && (acc.valid || ev.jtag_len || ev.jtag_overrun || ev.spi_frame || ev.spi_busy))
+      std::printf("TRACE %llu clk access %d %d 0x%02X 0x%08X events %d%d%d%d\n",
+                  (unsigned long long)sched.now(), acc.valid, acc.write, acc.addr, acc.wdata,
+                  ev.jtag_len, ev.jtag_overrun, ev.spi_frame, ev.spi_busy);
     top_->clk_i = 1;
     top_->eval();
     ++cyc_;
+    ++clk_rises_;
+    if (hs_phase_ == kHsReqLow && ++hs_count_ >= 5) {
+      hs_phase_ = kHsAckLow;
+      hs_count_ = 0;
+    }
     wd.tick();
     bool reset_edge = in_reset();
     if (rst_n_ && release_edges_ < 2) ++release_edges_;
@@ -405,19 +536,77 @@ class Harness {
     }
     expire();
     if (reset_edges_ >= 2) compare_outputs();
+    measure_break(reset_edge);
     if (on_cycle) on_cycle();
-    if (bus_gen) {
+    if (bus_gen)
       bus_gen(bus);
-    } else {
-      bus.valid = !top_->break_o && rng.chance(0.5);
-      bus.addr = (uint32_t)rng.bits(32);
-      bus.data = (uint32_t)rng.bits(32);
-      bus.ctrl = (uint32_t)rng.bits(5);
-      bus.ext = (uint32_t)rng.bits(3);
+    else
+      default_bus(bus);
+    if (!bus_may_run_while_halted && top_->break_o && bus.valid) {
+      chk.fail("a bus cycle was driven while break_o is high (the sequencer is stalled)");
+      bus.valid = false;
     }
     if (chip_gen) chip_gen(chip);
     apply_sys_pins();
     top_->eval();
+  }
+
+  // The default sequencer: idles, random cycles and, half of the time, a cycle built
+  // from an enabled watchpoint's programmed value and mask (a hit), one compared bit
+  // flipped in half of those (a near miss). It stalls while break_o is high.
+  void default_bus(iw::BusPins& b) {
+    using namespace iw::reg;
+    b.valid = !top_->break_o && rng.chance(0.6);
+    b.addr = (uint32_t)rng.bits(32);
+    b.data = (uint32_t)rng.bits(32);
+    b.ctrl = (uint32_t)rng.bits(5);
+    b.ext = (uint32_t)rng.bits(3);
+    int n = (int)rng.range(0, (uint64_t)model.config().num_wp - 1);
+    uint32_t cv = model.peek(wp(n, kCtrlValue));
+    if (!(cv & kWpcEnable) || !rng.chance(0.5)) return;
+    uint32_t am = model.peek(wp(n, kAddrMask)), dm = model.peek(wp(n, kDataMask));
+    uint32_t cm = model.peek(wp(n, kCtrlMask)) & kWpcCmpMask;
+    b.addr = (model.peek(wp(n, kAddrValue)) & ~am) | (b.addr & am);
+    b.data = (model.peek(wp(n, kDataValue)) & ~dm) | (b.data & dm);
+    uint32_t c = ((cv & kWpcCmpMask) & ~cm) | ((uint32_t)rng.bits(6) & cm);
+    if (rng.chance(0.5)) {
+      int bit = (int)rng.range(0, 69);
+      if (bit < 32)
+        b.addr ^= 1u << bit;
+      else if (bit < 64)
+        b.data ^= 1u << (bit - 32);
+      else
+        c ^= 1u << (bit - 64);
+    }
+    b.ctrl = c & 31;
+    b.ext = (b.ext & ~(1u << n)) | (((c >> 5) & 1u) << n);
+  }
+
+  // Break latency, measured on the pins: a cycle sampled at edge N that the model's
+  // watchpoint rule says hits, while nothing is halted, must show break_o at N+1.
+  void measure_break(bool reset_edge) {
+    bool brk = top_->break_o;
+    if (reset_edge) {
+      hit_edge_ = 0;
+      prev_break_ = brk;
+      return;
+    }
+    if (brk && !prev_break_ && (model.cause() & 7u)) {
+      ++wp_halts_;
+      if (hit_edge_ == 0) {
+        chk.fail("break_o rose on a watchpoint cause with no hitting cycle sampled before");
+      } else {
+        int latency = (int)(cyc_ - hit_edge_);
+        break_latency_worst_ = std::max(break_latency_worst_, latency);
+        IW_CHECK(chk, latency == 1, "break latency %d clocks after the sampling edge", latency);
+      }
+      hit_edge_ = 0;
+    }
+    bool mon = model.peek(iw::reg::kCtrl) & iw::reg::kCtrlMonEn;
+    if (!model.halted() && !mon)
+      for (int n = 0; n < model.config().num_wp; ++n)
+        if (model.hit(n)) hit_edge_ = cyc_;
+    prev_break_ = brk;
   }
 
   void compare_outputs() {
@@ -449,8 +638,19 @@ class Harness {
                "access 0x%010llX landed at edge %d after its event (budget 1..%d)",
                (unsigned long long)rec, landing, kLandingBudget);
       uint64_t rsp = (uint64_t(acc.addr & 31) << 32) | (acc.write ? 0 : rdata);
+      if (!it->jtag) {
+        int overlap = window_overlap(*it);
+        if (it->expect_busy || overlap == kOverlap)
+          chk.fail("SPI frame %d executed, though its CS_n-low period overlapped a JTAG access "
+                   "window",
+                   it->frame);
+        if (overlap == kMaybe) ++spi_maybe_;
+      }
       if (it->jtag) {
         jtag_rsp_ = rsp;
+        // The overrun rule restarts at each launch taken; for an undecided one, here.
+        if (it->may_drop) ovr_raised_ = false;
+        hs_service();
       } else {
         spi_prev_rsp_ = (uint64_t(1) << kSpiDoneBit) | rsp;
         spi_prev_pending_ = false;
@@ -468,17 +668,92 @@ class Harness {
       ++events_seen_[k];
       auto it = std::find_if(exp_ev_.begin(), exp_ev_.end(),
                              [k](const ExpEvent& e) { return e.kind == k; });
-      if (it == exp_ev_.end()) {
-        chk.fail("unexpected %s event pulse", event_name(k));
+      if (k == kEvJtagLen || k == kEvJtagOverrun) hs_service();
+      if (it != exp_ev_.end()) {
+        chk.count_check();
+        exp_ev_.erase(it);
         continue;
       }
-      chk.count_check();
-      exp_ev_.erase(it);
+      // A JTAG Update-DR that may have been dropped, with its overrun event.
+      if (k == kEvJtagOverrun && !ovr_raised_) {
+        auto jr = std::find_if(exp_acc_.begin(), exp_acc_.end(),
+                               [](const ExpAccess& e) { return e.jtag && e.may_drop; });
+        if (jr != exp_acc_.end()) {
+          chk.count_check();
+          ovr_raised_ = true;
+          exp_acc_.erase(jr);
+          continue;
+        }
+      }
+      // An SPI frame that may be refused (JTAG window) or dropped (cut by a reset).
+      if (k == kEvSpiBusy || k == kEvSpiFrame) {
+        auto fr = std::find_if(exp_acc_.begin(), exp_acc_.end(), [k](const ExpAccess& e) {
+          return !e.jtag && (k == kEvSpiBusy || e.may_frame_err);
+        });
+        if (fr != exp_acc_.end()) {
+          if (k == kEvSpiBusy) {
+            int overlap = window_overlap(*fr);
+            if (overlap == kClear)
+              chk.fail("SPI frame %d refused, though its CS_n-low period was clear of every JTAG "
+                       "access window",
+                       fr->frame);
+            else
+              chk.count_check();
+            if (overlap == kMaybe) ++spi_maybe_;
+            ++spi_refused_;
+          } else {
+            chk.count_check();
+          }
+          spi_prev_rsp_ = uint64_t(1) << (k == kEvSpiBusy ? kSpiBusyBit : kSpiErrorBit);
+          spi_prev_pending_ = false;
+          exp_acc_.erase(fr);
+          continue;
+        }
+      }
+      chk.fail("unexpected %s event pulse", event_name(k));
     }
+  }
+
+  // ---- JTAG access windows -----------------------------------------------------------
+  void close_window() {
+    if (!windows_.empty() && windows_.back().open) {
+      windows_.back().open = false;
+      windows_.back().close_ps = sched.now();
+    }
+  }
+  // The specification's rule: a frame whose CS_n-low period (as synchronized) overlapped
+  // the window, or whose commit falls in it, is refused. The window as the system side
+  // sees it is tr_window synchronized, or a request that reached it and is not yet acked
+  // (within 4 clocks of the Update-DR fall). Both sides pass synchronizers of 2 to 4
+  // clocks, so an overlap or a gap within 6 clocks is left undecided.
+  int window_overlap(const ExpAccess& f) const {
+    const int64_t p = (int64_t)sched.period(clk_id);
+    const int64_t margin = 6 * p;
+    int64_t start = (int64_t)f.cs_fall_ps;
+    if (resets_ > 1) start = std::max(start, (int64_t)rst_rise_ps_ + 3 * p);
+    const int64_t end = (int64_t)f.cs_rise_ps + p;
+    int result = kClear;
+    for (const Window& w : windows_) {
+      int64_t close = w.open ? INT64_MAX / 4 : (int64_t)w.close_ps;
+      if (w.update_ps) close = std::max(close, (int64_t)w.update_ps + 4 * p);
+      int64_t overlap = std::min(end, close) - std::max(start, (int64_t)w.open_ps);
+      if (overlap > margin) return kOverlap;
+      if (overlap > -margin) result = kMaybe;
+    }
+    return result;
   }
   void expire() {
     for (auto it = exp_acc_.begin(); it != exp_acc_.end();) {
-      if (cyc_ - it->ev_cyc > (uint64_t)kLandingBudget) {
+      if (cyc_ - it->ev_cyc > (uint64_t)kLandingBudget && it->may_drop) {
+        // Dropped: the first drop since the last executed access owes an overrun event,
+        // which leaves once the channel is free.
+        ++jtag_undecided_drops;
+        if (!ovr_raised_) {
+          expect_event(kEvJtagOverrun);
+          ovr_raised_ = true;
+        }
+        it = exp_acc_.erase(it);
+      } else if (cyc_ - it->ev_cyc > (uint64_t)kLandingBudget) {
         chk.fail("access 0x%010llX not at the register file within %d clocks of its event",
                  (unsigned long long)it->rec, kLandingBudget);
         if (!it->jtag) {
@@ -491,7 +766,12 @@ class Harness {
       }
     }
     for (auto it = exp_ev_.begin(); it != exp_ev_.end();) {
-      if (cyc_ - it->ev_cyc > (uint64_t)event_window) {
+      // With TCK stopped a held JTAG event waits (the specification allows it to be
+      // late); it is still owed, and finish() fails it if it never comes.
+      bool jtag_held = (it->kind == kEvJtagLen || it->kind == kEvJtagOverrun) &&
+                       (it->tck_falls < kEventTckFalls || (windows_.size() && windows_.back().open) ||
+                        hs_phase_ != kHsIdle);
+      if (!jtag_held && cyc_ - it->ev_cyc > (uint64_t)event_window) {
         chk.fail("%s event not seen within %d clocks", event_name(it->kind), event_window);
         it = exp_ev_.erase(it);
       } else {
@@ -502,9 +782,17 @@ class Harness {
 
   // ---- JTAG scoreboard ---------------------------------------------------------------
   void on_capture(int reg, bool idle_before) {
-    (void)reg;
     (void)idle_before;
     cap_rsp_ = jtag_rsp_;
+    // READY reads 0 while the channel's TCK half is held in reset (the edge count is
+    // the one before this edge).
+    cap_in_reset_ = !tck_half_active();
+    // tr_window is set on the rising edge that leaves Capture-DR of the debug chain.
+    if (reg == iw::JtagDriver::kDebug) {
+      close_window();
+      windows_.push_back({sched.now(), 0, 0, true});
+      while (windows_.size() > 64) windows_.pop_front();
+    }
   }
   // Expected TDO: the capture value for the register's length, then TDI delayed by it.
   void check_tdo(const char* what, const std::vector<bool>& capture, const iw::JtagDriver::UpdateEvent& ev) {
@@ -528,7 +816,12 @@ class Harness {
     switch (ev.reg) {
       case J::kSelect:
         check_tdo("select", lsb_bits(iw::jtag::kSelCapture, 4), ev);
-        if (ev.count != iw::jtag::kSelLen) expect_event(kEvJtagLen);
+        if (ev.count != iw::jtag::kSelLen) {
+          if (tck_half_active())
+            expect_event(kEvJtagLen);
+          else
+            ++jtag_updates_in_reset;
+        }
         break;
       case J::kIdcode: check_tdo("IDCODE", lsb_bits(kIdcode, 32), ev); break;
       case J::kBypass: check_tdo("BYPASS", lsb_bits(0, 1), ev); break;
@@ -538,25 +831,49 @@ class Harness {
     }
   }
   void on_debug_update(const iw::JtagDriver::UpdateEvent& ev) {
-    bool must_be_ready = ev.idle_before && rated_ && sched.period(clk_id) == kClkPs;
+    bool must_be_ready =
+        ev.idle_before && rated_ && sched.period(clk_id) == kClkPs && !cap_in_reset_;
     bool ready;
     if (ev.tdo.size() > 37)
       ready = ev.tdo[37];
     else
-      ready = true;  // not seen; only checked when Run-Test/Idle came before
+      ready = !cap_in_reset_;  // not seen; only checked when Run-Test/Idle came before
     if (must_be_ready && ev.tdo.size() > 37)
       IW_CHECK(chk, ready, "debug-chain capture READY=0 after a pass through Run-Test/Idle");
+    if (cap_in_reset_ && ev.tdo.size() > 37)
+      IW_CHECK(chk, !ready, "debug-chain capture READY=1 with the channel's TCK half in reset");
     if (ev.tdo.size() > 37 || must_be_ready) {
       uint64_t cap = ready ? (uint64_t(1) << 37) | cap_rsp_ : 0;
       check_tdo("debug-chain", lsb_bits(cap, 38), ev);
     }
     ++debug_updates_;
     last_jtag_update_cyc = cyc_;
+    if (!windows_.empty() && windows_.back().open) windows_.back().update_ps = sched.now();
+    // The channel's TCK half held in reset drops the request or the event.
+    if (!tck_half_active()) {
+      ++jtag_updates_in_reset;
+      return;
+    }
     if (ev.count == iw::jtag::kDebugLen) {
-      if (ready)
-        exp_acc_.push_back({lsb_value(ev.tdi, ev.tdi.size() - 38, 38), cyc_, true, -1});
-      else
+      if (ready) {
+        ExpAccess e{lsb_value(ev.tdi, ev.tdi.size() - 38, 38), cyc_, true, -1};
+        // Two rising edges since the release: the channel left reset on the last one.
+        e.may_drop = tck_rst_edges_ == 2 || hs_phase_ != kHsIdle;
+        if (trace_)
+          std::printf("TRACE %llu debug update 0x%010llX handshake phase %d ovr %d\n",
+                      (unsigned long long)sched.now(), (unsigned long long)e.rec, hs_phase_,
+                      (int)ovr_raised_);
+        exp_acc_.push_back(e);
+        if (!e.may_drop) {
+          hs_phase_ = kHsLaunched;
+          ovr_raised_ = false;
+        }
+      } else if (!ovr_raised_) {
+        // Only the first dropped Update-DR after an executed access (or a reset) raises
+        // the overrun event.
         expect_event(kEvJtagOverrun);
+        ovr_raised_ = true;
+      }
     } else {
       expect_event(kEvJtagLen);
     }
@@ -567,19 +884,34 @@ class Harness {
   void on_cs_fall(const iw::SpiDriver::Frame& f) {
     if (trace_) std::printf("TRACE %llu cs_fall frame %d\n", (unsigned long long)sched.now(), f.id);
     IW_CHECK(chk, !spi_prev_pending_, "SPI frame started before the previous frame's access");
+    ++spi_frames_;
+    // CS_n high time against t_CSH(min): rising clk_i edges since the last CS_n rise.
+    if (have_rise_ && resets_at_rise_ == resets_ && !in_reset()) {
+      int high = (int)(clk_rises_ - rise_clk_);
+      if (csh_min_clocks_ < 0 || high < csh_min_clocks_) csh_min_clocks_ = high;
+      if (high == 6) ++csh_at_min_;
+      IW_CHECK(chk, high >= 6, "CS_n high for %d system clocks, below t_CSH(min) of 6", high);
+    }
     frame_rsp_ = spi_prev_rsp_;
     frame_skip_miso_ = spi_skip_miso_;
     spi_skip_miso_ = false;
-    spi_reset_in_frame_ = in_reset();
+    frame_reset_touched_ = !rst_n_;
+    frame_undecided_ = cs_fall_undecided();
+    frame_miso_zero_from_ = frame_reset_touched_ ? 0 : SIZE_MAX;
   }
   void on_cs_rise(const iw::SpiDriver::Frame& f) {
     if (trace_) std::printf("TRACE %llu cs_rise frame %d bits %zu\n", (unsigned long long)sched.now(), f.id, f.mosi.size());
-    if (!spi_reset_in_frame_ && !frame_skip_miso_) {
+    have_rise_ = true;
+    rise_clk_ = clk_rises_;
+    resets_at_rise_ = resets_;
+    if (!frame_skip_miso_) {
+      // After a reset, MISO shows the cleared (all-zero) response.
       for (size_t i = 0; i < f.miso.size(); ++i) {
-        bool want = i < 40 && ((frame_rsp_ >> (39 - i)) & 1);
+        bool want = i < 40 && i < frame_miso_zero_from_ && ((frame_rsp_ >> (39 - i)) & 1);
         if (f.miso[i] != want) {
-          chk.fail("SPI frame %d: MISO bit %zu is %d, expected response 0x%010llX", f.id, i,
-                   (int)f.miso[i], (unsigned long long)frame_rsp_);
+          chk.fail("SPI frame %d: MISO bit %zu is %d, expected response 0x%010llX%s", f.id, i,
+                   (int)f.miso[i], (unsigned long long)frame_rsp_,
+                   frame_reset_touched_ ? " (zero after the reset)" : "");
           break;
         }
       }
@@ -590,19 +922,26 @@ class Harness {
       return;
     }
     last_spi_rise_cyc = cyc_;
-    bool valid = f.mosi.size() == 40 && !f.mosi[0] && !f.mosi[1] && !spi_reset_in_frame_;
-    uint64_t word = iw::SpiDriver::word(f.mosi);
-    if (!valid) {
+    // Valid: 40 bits with both leading bits 0, in a frame that no reset touched (a frame
+    // in progress at a reset is held clear until CS_n rises and dropped).
+    size_t n = f.mosi.size();
+    bool any_valid = n == 40 && !f.mosi[0] && !f.mosi[1] && !frame_reset_touched_;
+    bool all_valid = any_valid && !frame_undecided_;
+    uint64_t rec = lsb_value(std::vector<bool>(f.mosi.rbegin(), f.mosi.rbegin() + std::min<size_t>(n, 38)));
+    if (!any_valid) {
       expect_event(kEvSpiFrame);
       spi_prev_rsp_ = uint64_t(1) << kSpiErrorBit;
-    } else if (f.tag & kTagExpectBusy) {
-      expect_event(kEvSpiBusy);
-      spi_prev_rsp_ = uint64_t(1) << kSpiBusyBit;
     } else {
-      exp_acc_.push_back({word & ((uint64_t(1) << 38) - 1), cyc_, false, f.id});
+      ExpAccess e{rec, cyc_, false, f.id};
+      e.cs_fall_ps = f.cs_fall_ps;
+      e.cs_rise_ps = f.cs_rise_ps;
+      e.expect_busy = (f.tag & kTagExpectBusy) != 0;
+      e.may_frame_err = !all_valid;
+      exp_acc_.push_back(e);
       spi_prev_pending_ = true;
     }
-    spi_reset_in_frame_ = false;
+    frame_reset_touched_ = false;
+    frame_miso_zero_from_ = SIZE_MAX;
   }
 
   Vtb_top* top_ = nullptr;
@@ -619,9 +958,42 @@ class Harness {
   uint64_t jtag_rsp_ = 0, cap_rsp_ = 0;
   uint64_t spi_prev_rsp_ = 0, frame_rsp_ = 0;
   bool spi_prev_pending_ = false;
-  bool spi_reset_in_frame_ = false;
   bool spi_skip_miso_ = false, frame_skip_miso_ = false;
   uint64_t debug_updates_ = 0;
+  uint64_t clk_jitter_ps_ = 0;
+  // JTAG access windows, newest last.
+  std::deque<Window> windows_;
+  // Reset tracking.
+  int tck_rst_edges_ = 0;
+  uint64_t rst_rise_ps_ = 0;
+  uint64_t dropped_jtag_ = 0, dropped_spi_ = 0, dropped_events_ = 0;
+  // The SPI frame being shifted: touched by a reset, started too near a release to
+  // decide, and the first MISO bit that shows the cleared response.
+  bool frame_reset_touched_ = false, frame_undecided_ = false;
+  size_t frame_miso_zero_from_ = SIZE_MAX;
+  // JTAG: the last capture found the channel's TCK half in reset; an overrun event was
+  // raised since the last executed access or reset.
+  bool cap_in_reset_ = false, ovr_raised_ = false;
+  // The request channel's four-phase handshake, as far as the harness can bound it from
+  // the pins: launched; served (ack rises; seen in TCK within 3 rising edges, one for the
+  // synchronizers' extra cycle); ack seen (req falls on the next falling edge); req low
+  // (ack falls within 5 system edges); ack low (seen in TCK within 3 rising edges);
+  // idle. Only in idle is the channel surely free.
+  enum { kHsIdle, kHsLaunched, kHsServed, kHsAckSeen, kHsReqLow, kHsAckLow };
+  int hs_phase_ = kHsIdle, hs_count_ = 0;
+  void hs_service() {
+    hs_phase_ = kHsServed;
+    hs_count_ = 0;
+  }
+  // CS_n high time.
+  uint64_t clk_rises_ = 0, rise_clk_ = 0, resets_at_rise_ = 0;
+  bool have_rise_ = false;
+  int csh_min_clocks_ = -1;
+  uint64_t csh_at_min_ = 0, spi_frames_ = 0, spi_refused_ = 0, spi_maybe_ = 0;
+  // Break latency.
+  uint64_t hit_edge_ = 0, wp_halts_ = 0;
+  bool prev_break_ = false;
+  int break_latency_worst_ = 0;
 };
 
 }  // namespace iwtop

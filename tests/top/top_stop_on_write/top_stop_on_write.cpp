@@ -13,6 +13,8 @@ int main(int argc, char** argv) {
   const uint32_t bank_addr = (uint32_t)h.rng.bits(32);
   const uint32_t ctrl_value = 0x109, ctrl_mask = 0x36;
 
+  // The bus idles while the watchpoint is armed and read back.
+  h.bus_gen = [](iw::BusPins& b) { b.valid = false; };
   h.jtag_init();
   h.jtag_write(wp(0, kAddrValue), bank_addr);
   h.jtag_write(wp(0, kAddrMask), 0);
@@ -30,7 +32,7 @@ int main(int argc, char** argv) {
     return p.valid && p.addr == bank_addr && (p.ctrl & 0x1) && (p.ctrl & 0x8);
   };
 
-  uint64_t sent = 0, hits_sent = 0;
+  uint64_t sent = 0, hits_sent = 0, last_sent_cycle = 0;
   h.bus_gen = [&](iw::BusPins& b) {
     b.data = (uint32_t)h.rng.bits(32);
     b.ext = (uint32_t)h.rng.bits(3);
@@ -41,6 +43,7 @@ int main(int argc, char** argv) {
     if (!h.rng.chance(0.8)) return;
     b.valid = true;
     ++sent;
+    last_sent_cycle = h.cycle();
     uint64_t r = h.rng.range(0, 999);
     if (r < 25) {  // a hit
       b.addr = bank_addr;
@@ -95,8 +98,11 @@ int main(int argc, char** argv) {
   };
 
   uint64_t halts = 0;
-  while (sent < want_cycles && h.alive()) {
-    h.run_until([&] { return h.dut()->break_o || sent >= want_cycles; }, 2000000, "a halt");
+  // Until the bus has sent its cycles and the last one has passed the compare: it may
+  // still halt.
+  auto bus_done = [&] { return sent >= want_cycles && h.cycle() > last_sent_cycle + 3; };
+  while (h.alive()) {
+    h.run_until([&] { return h.dut()->break_o || bus_done(); }, 2000000, "a halt");
     if (!h.dut()->break_o) break;
     ++halts;
     // The bus stalls while halted.
