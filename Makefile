@@ -66,6 +66,34 @@ elab:
 	  { tail -20 $(BUILD)/elab/yosys.log; exit 1; }
 	@scripts/check-elab $(BUILD)/elab
 
+# ---- coverage ---------------------------------------------------------------------
+# Every test in TESTS built again with line and branch coverage in $(BUILD)/cov/NAME,
+# every run of tests/cases/NAME.runs writing its own data file, merged and reported
+# per RTL file against 90% of lines and of branches, with the verification plan's
+# cover points read from the run logs (scripts/coverage). The testbenches write no
+# coverage data themselves, so each coverage build binds into the test's top a module
+# whose final block writes the file named by +verilator+coverage+file+.
+COV_VFLAGS := --coverage-line
+
+define COV_template
+$(BUILD)/cov/$(1)/Vtb: $$($(1)_VSRC) $$($(1)_CSRC) $$(wildcard tests/common/*) rtl/imp_watch_defs.vh \
+  $$(wildcard $$(sort $$(dir $$($(1)_VSRC) $$($(1)_CSRC)))*.h)
+	@mkdir -p $(BUILD)/cov/$(1)
+	@scripts/coverage bind $$($(1)_TOP) > $(BUILD)/cov/$(1)/iw_cov_dump.sv
+	$(VERILATOR) $(TB_VFLAGS) $(BUILD)/cov/$(1) -o Vtb --top-module $$($(1)_TOP) $(COV_VFLAGS) \
+	  $$($(1)_VFLAGS) -CFLAGS "$(TB_CFLAGS)" $$($(1)_VSRC) $(BUILD)/cov/$(1)/iw_cov_dump.sv \
+	  $$(abspath $$($(1)_CSRC)) > $(BUILD)/cov/$(1)/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/cov/$(1)/build.log; exit 1; }
+endef
+$(foreach t,$(TESTS),$(eval $(call COV_template,$(t))))
+
+# A test that fails to build still counts: scripts/coverage fails its runs.
+.PHONY: coverage
+coverage:
+	@$(MAKE) -k -j$(JOBS) $(foreach t,$(TESTS),$(BUILD)/cov/$(t)/Vtb) || true
+	@scripts/coverage run -j $(JOBS) $(BUILD)/cov $(TESTS)
+# ---- end of coverage ---------------------------------------------------------------
+
 clean:
 	rm -rf $(BUILD)
 
@@ -127,6 +155,20 @@ FORMAL_UNITS := tap_fsm tap_regs jchan_tck jchan_sys host_arb halt_ctrl spi_port
 formal:
 	@verif/formal/run-formal $(BUILD)/formal $(JOBS) $(FORMAL_UNITS)
 # ---- end of formal -------------------------------------------------------------------
+
+# ---- mutants -------------------------------------------------------------------------
+# The deliberate test faults of verif/mutants.tsv (not part of `all` or CI): each row is
+# applied to its own copy of the repository in $(BUILD)/mutants/ID, its test built there
+# and its run run; an unmutated copy runs every named run too. scripts/mutants fails on
+# an INVALID row (build error, time-out, crash, a table that no longer matches the RTL)
+# and on a survivor without a new check, an eqy proof of equivalence or a waiver (at
+# most two). Rows run in parallel: JOBS when given, else 4.
+MUTANTS_JOBS := $(if $(filter command line environment,$(origin JOBS)),$(JOBS),4)
+
+.PHONY: mutants
+mutants:
+	@scripts/mutants run $(BUILD) $(MUTANTS_JOBS)
+# ---- end of mutants ------------------------------------------------------------------
 
 # Place and route (outside CI): the stock OpenROAD flow and its checks.
 include flow/pnr.mk

@@ -1274,6 +1274,8 @@ class Bench {
       ticks(2);
       write(reg::kCause, all_causes());
     }
+    std::printf("INFO sysside monitor: %llu monitor events, %llu events with the capture held\n",
+                (unsigned long long)cov_monitor_, (unsigned long long)cov_capture_held_);
     cover(cov_monitor_ > 0, "monitor_event");
     cover(cov_capture_held_ > 0, "capture_held");
   }
