@@ -1,8 +1,9 @@
 # ---- pnr ---------------------------------------------------------------------------------
 # Place and route in the stock OpenROAD flow in FLOW_HOME (not part of `all` or CI): the flow
 # to the end in $(BUILD)/pnr/orfs, then flow/pnr_check.tcl on its final database (routing,
-# router DRC, clocks, check_setup, setup and hold slack at WC and BC) and the reset check
-# from X (tests/gate) in Icarus on the synthesized and routed netlists. Fails on any finding.
+# router DRC, clocks, check_setup, setup and hold slack at WC and BC), and in Icarus on the
+# synthesized and routed netlists the reset check from X and the worked example over the
+# JTAG and SPI pins (tests/gate). Fails on any finding.
 PNR_DIR     := $(BUILD)/pnr
 PNR_CORES   ?= 2
 PNR_WORK     = $(abspath $(PNR_DIR))/orfs
@@ -42,18 +43,23 @@ pnr-check: pnr-flow
 	done
 	@! grep -q 'slack -' $(PNR_DIR)/pnr_summary.rpt || { echo "pnr: negative slack"; exit 1; }
 
-# The reset check from X, on the synthesized netlist and on the routed one.
+# The reset check from X and the worked example over the JTAG and SPI pins, each on the
+# synthesized netlist and on the routed one.
+PNR_GATE_BENCHES := reset worked_example
 pnr-gate: pnr-flow
 	@for netlist in 1_2_yosys 6_final; do \
 	  test -f $(PNR_RESULTS)/$$netlist.v || { echo "pnr: no netlist $$netlist.v"; exit 1; }; \
-	  iverilog -g2005 -o $(PNR_DIR)/gate_$$netlist.vvp tests/gate/tb_gate_reset.v \
-	    $(PNR_RESULTS)/$$netlist.v $(PNR_CELLS)/asap7sc7p5t_*_RVT_TT_*.v $(PNR_CELLS)/empty.v \
-	    > $(PNR_DIR)/gate_$$netlist.build.log 2>&1 || \
-	    { grep -v 'Timing checks are not supported' $(PNR_DIR)/gate_$$netlist.build.log | tail; \
-	      echo "pnr: gate build of $$netlist failed"; exit 1; }; \
-	  vvp -n $(PNR_DIR)/gate_$$netlist.vvp > $(PNR_DIR)/gate_$$netlist.log 2>&1; \
-	  grep '^PASS \|^FAIL' $(PNR_DIR)/gate_$$netlist.log | sed "s/^/pnr: $$netlist: /"; \
-	  grep -q '^PASS ' $(PNR_DIR)/gate_$$netlist.log && ! grep -q '^FAIL' $(PNR_DIR)/gate_$$netlist.log || \
-	    { echo "pnr: gate reset check failed on $$netlist"; exit 1; }; \
+	  for bench in $(PNR_GATE_BENCHES); do \
+	    run=$(PNR_DIR)/gate_$${bench}_$$netlist; \
+	    iverilog -g2005 -o $$run.vvp tests/gate/tb_gate_$$bench.v \
+	      $(PNR_RESULTS)/$$netlist.v $(PNR_CELLS)/asap7sc7p5t_*_RVT_TT_*.v $(PNR_CELLS)/empty.v \
+	      > $$run.build.log 2>&1 || \
+	      { grep -v 'Timing checks are not supported' $$run.build.log | tail; \
+	        echo "pnr: gate build of $$bench on $$netlist failed"; exit 1; }; \
+	    vvp -n $$run.vvp > $$run.log 2>&1; \
+	    grep '^PASS \|^FAIL' $$run.log | sed "s/^/pnr: $$netlist: /"; \
+	    grep -q '^PASS ' $$run.log && ! grep -q '^FAIL' $$run.log || \
+	      { echo "pnr: gate $$bench check failed on $$netlist"; exit 1; }; \
+	  done; \
 	done
 # ---- end of pnr --------------------------------------------------------------------------
