@@ -2,9 +2,9 @@
 Known issues
 ============
 
-Every failing test, missed target and feature not yet built, a line and a reason
-each. A run listed here as ``test:NAME/RUN`` still runs in ``make test``; its failure
-is reported as KNOWN-FAIL and kept out of the failed count.
+Every failing test, missed target, known weakness and feature not yet built, a line
+and a reason each. A run listed here as ``test:NAME/RUN`` still runs in ``make test``;
+its failure is reported as KNOWN-FAIL and kept out of the failed count.
 
 Failing tests
 =============
@@ -14,17 +14,46 @@ None.
 Missed targets
 ==============
 
-None measured as missed. Timing has been measured before placement only (see
-`Not yet built`_).
+None measured as missed. The figures and the targets that measured them are in the
+README.
+
+Known weaknesses
+================
+
+- TRST_n asserted within the setup window of an Update-DR falling edge can let
+  ``req`` and the pending-event flops of the request channel resolve differently:
+  one JTAG length or overrun event may be lost or raised spuriously. The record
+  itself is loaded half a TCK earlier by flops that TRST_n does not reset, so an
+  access is executed whole or not at all. Found by design review, not by a test.
+- The JTAG overrun event counts once per run of dropped scans (specification,
+  "Debug chain frame"): if software clears JTAG_OVERRUN over SPI in the middle of
+  such a run, the later drops of that run do not set it again.
+- No scan test mode: the derived asynchronous resets (system, TCK channel, SPI frame
+  reset) are not controllable from a pin, and the TCK domain mixes rising- and
+  falling-edge flops. A scan insertion flow would need a reset bypass.
+- The synchronizer flops in ``iw_sync`` and ``iw_rst_sync`` carry no keep or
+  no-retime attribute and no placement constraint; the stock flow neither retimes
+  nor merges them today, but nothing prevents it.
+- ``make sta`` relies on OpenSTA's ``check_setup``, which reports an input without
+  a delay but not an output without one (``make pnr`` checks outputs explicitly).
+- The OpenOCD test's pin check cannot isolate the DBGACK and INTDIS bits: the
+  worked example's 0x3F also sets DBGRQ, which halts and drives both outputs anyway.
+- ``rtl/iw_spi_port.v``: the arm for a valid commit answered by neither grant nor
+  refuse is never reached; the arbiter always answers (checked by the arbiter's
+  ``a_request_answered``). It is counted as missed by ``make coverage``, not waived.
+
+- Mutant m30 of ``verif/mutants.tsv`` (the arbiter's idle write-data default) is
+  proved equivalent at the top-level pins by eqy for the default parameters only;
+  at the arbiter's own ports the idle value differs, and the specification leaves it
+  open.
 
 Not yet built
 =============
 
-- ``make coverage``: line and branch coverage of the RTL (target 90%) and the
-  verification plan's cover points read from the coverage data are not measured.
-  Tests print their cover counts as INFO or MEASURE lines only.
-- ``make mutants``: the 30 one-line RTL faults with their table are not built.
-- ``make pnr``: no place-and-route run; no post-layout setup or hold figure at either
-  corner; no gate-level simulation of the synthesized netlist.
 - sigrok-cli decoding of the harness's pin traces: the top-level harness dumps no
   pin trace yet and no decode is run.
+- ``make formal`` has no tasks for ``iw_spi_shift``, ``iw_dbg_regs``,
+  ``iw_wp_unit``, ``iw_bus_sample`` and ``iw_mailbox``; ``iw_halt_ctrl`` is proved at
+  NUM_WP=2 only.
+- ``make coverage``, ``make formal``, ``make mutants``, ``make sta`` and
+  ``make pnr`` are not part of ``.ci/run``.

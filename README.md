@@ -51,4 +51,36 @@ The test command is
 checks that the tools are on PATH, runs the three targets with an empty HOME in
 `build/ci/` and ends with the combined `N passed, N failed`.
 
-Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, GNU make and g++.
+Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, OpenOCD 0.12 (the
+worked example runs over its remote_bitbang adapter), GNU make and g++.
+
+## Other targets
+
+These run outside `.ci/run`; each fails on any finding or on a report it can't read.
+
+| target | what it does |
+|---|---|
+| `make formal` | SymbiYosys (`abc pdr`, unbounded) proves the key control properties of the TAP controller and registers, both halves of the request channel, the host arbiter, the halt control and the SPI port; each unit also has a cover task (`verif/formal/`) |
+| `make coverage` | rebuilds every test with Verilator line coverage, runs every case, merges the data and reports line and branch coverage per RTL file against 90%, and the verification plan's cover points from the run logs (`scripts/coverage`, exclusions with reasons in `verif/coverage-waivers.txt`) |
+| `make sta` | Yosys maps the design to the ASAP7 cells of the stock OpenROAD flow (`FLOW_HOME`); OpenSTA checks it against `constraints/imp_watch.sdc` at the slow corner, before placement (data pins only: resets are unbuffered there) |
+| `make pnr` | the stock OpenROAD flow to detailed routing with `flow/config.mk`, then routing, router DRC and setup/hold slack at the WC and BC corners, and, in Icarus on the synthesized and routed netlists, a reset-from-X check and the worked example over the JTAG and SPI pins (`tests/gate/`) |
+
+## Measured figures
+
+Each figure names the target that measured it; targets are the specification's.
+
+| figure | target | measured | by |
+|---|---|---|---|
+| break_o after the edge that samples a matching cycle | 1 clock | 1 on every halt | `make test` (sysside, top_stop_on_write: 10,000 bus cycles per run) |
+| JTAG write landing after the Update-DR falling TCK edge | 4 clocks | worst 4 | `make test` (jchan, top tests) |
+| SPI write landing after the CS_n rise | 4 clocks | worst 4 | `make test` (spi, top tests) |
+| DBGRQ to DBGACK | 4 clocks | worst 4 | `make test` (top_dbgrq) |
+| worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +447.4 ps | `make sta` |
+| RTL line / branch coverage | 90% / 90% | 100.0% (460/460) / 99.6% (228/229); 37 of 37 cover points | `make coverage` |
+| key control properties | proved | 7 units proved unbounded, every cover reached | `make formal` |
+| drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
+
+Verilator counts procedural statements as lines; continuous assignments carry no
+line point. The coverage run excludes two places, each with its reason, in
+`verif/coverage-waivers.txt`.
+
