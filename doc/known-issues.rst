@@ -50,8 +50,9 @@ Known weaknesses
 Not yet built
 =============
 
-- sigrok-cli decoding of the harness's pin traces: the top-level harness dumps no
-  pin trace yet and no decode is run.
+- sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
+  not of the long random tests; its jtag decoder takes an extra bit from a scan that
+  passes through Pause-DR, so that test does not pause.
 - ``make formal`` has no tasks for ``iw_spi_shift``, ``iw_dbg_regs``,
   ``iw_wp_unit``, ``iw_bus_sample`` and ``iw_mailbox``; ``iw_halt_ctrl`` is proved at
   NUM_WP=2 only.

@@ -52,7 +52,9 @@ checks that the tools are on PATH, runs the three targets with an empty HOME in
 `build/ci/` and ends with the combined `N passed, N failed`.
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, OpenOCD 0.12 (the
-worked example runs over its remote_bitbang adapter), GNU make and g++.
+worked example runs over its remote_bitbang adapter), sigrok-cli from Debian's
+packages (its jtag and spi decoders read a pin trace that `top_sigrok` dumps), GNU
+make and g++.
 
 ## Other targets
 
