@@ -14,51 +14,6 @@
 
 namespace iw {
 
-#ifndef IW_ONESHOT_TIMERS
-#define IW_ONESHOT_TIMERS
-// One-shot timers built from stopped scheduler clocks: a timer is a 2 ps clock started
-// with a delay and stopped at once, so it gives one rising edge (the event) and one
-// falling edge 1 ps later (ignored). Free timers are reused.
-class OneShotTimers {
- public:
-  explicit OneShotTimers(Scheduler& sched) : sched_(sched) {}
-  void after(uint64_t delay_ps, std::function<void()> action) {
-    int id = -1;
-    for (int candidate : ids_)
-      if (!sched_.running(candidate) && !pending_.count(candidate)) {
-        id = candidate;
-        break;
-      }
-    if (id < 0) {
-      id = sched_.add_clock(2, 0, 0, false);
-      ids_.push_back(id);
-    }
-    sched_.start(id, delay_ps ? delay_ps : 1);
-    sched_.stop(id);
-    pending_[id] = std::move(action);
-  }
-  // True when the edge belongs to a timer; runs the action on its rising edge.
-  bool handle(const Scheduler::Edge& edge) {
-    auto it = pending_.find(edge.clock);
-    if (it == pending_.end()) {
-      for (int candidate : ids_)
-        if (candidate == edge.clock) return true;
-      return false;
-    }
-    if (!edge.rising) return true;
-    std::function<void()> action = std::move(it->second);
-    pending_.erase(it);
-    action();
-    return true;
-  }
-
- private:
-  Scheduler& sched_;
-  std::vector<int> ids_;
-  std::map<int, std::function<void()>> pending_;
-};
-#endif
-
 class SpiDriver {
  public:
   struct Timing {
