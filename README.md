@@ -81,6 +81,7 @@ Each figure names the target that measured it; targets are the specification's.
 | RTL line / branch coverage | 90% / 90% | 100.0% (460/460) / 99.6% (228/229); 37 of 37 cover points | `make coverage` |
 | key control properties | proved | 7 units proved unbounded, every cover reached | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
+| place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4379 nets routed, 0 router DRC violations; setup +836.6 ps (WC) / +1028.9 ps (BC), hold +62.1 ps (WC) / +28.2 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 
 Verilator counts procedural statements as lines; continuous assignments carry no
 line point. The coverage run excludes two places, each with its reason, in
