@@ -38,34 +38,7 @@ constexpr int kLandingBudget = 4;           // a write reaches the register with
 constexpr uint32_t kCtrlWorked = 0x3F;      // the worked example's write
 constexpr uint32_t kCtrlReadback = 0x37;    // its read-back, SBZ at 0
 
-// TAP state codes of the specification.
-enum TapState {
-  kExit2Dr = 0x0, kExit1Dr = 0x1, kShiftDr = 0x2, kPauseDr = 0x3, kSelectIr = 0x4,
-  kUpdateDr = 0x5, kCaptureDr = 0x6, kSelectDr = 0x7, kExit2Ir = 0x8, kExit1Ir = 0x9,
-  kShiftIr = 0xA, kPauseIr = 0xB, kIdle = 0xC, kUpdateIr = 0xD, kCaptureIr = 0xE,
-  kReset = 0xF
-};
-
-int tap_next(int state, bool tms) {
-  switch (state) {
-    case kReset: return tms ? kReset : kIdle;
-    case kIdle: return tms ? kSelectDr : kIdle;
-    case kSelectDr: return tms ? kSelectIr : kCaptureDr;
-    case kCaptureDr: return tms ? kExit1Dr : kShiftDr;
-    case kShiftDr: return tms ? kExit1Dr : kShiftDr;
-    case kExit1Dr: return tms ? kUpdateDr : kPauseDr;
-    case kPauseDr: return tms ? kExit2Dr : kPauseDr;
-    case kExit2Dr: return tms ? kUpdateDr : kShiftDr;
-    case kUpdateDr: return tms ? kSelectDr : kIdle;
-    case kSelectIr: return tms ? kReset : kCaptureIr;
-    case kCaptureIr: return tms ? kExit1Ir : kShiftIr;
-    case kShiftIr: return tms ? kExit1Ir : kShiftIr;
-    case kExit1Ir: return tms ? kUpdateIr : kPauseIr;
-    case kPauseIr: return tms ? kExit2Ir : kPauseIr;
-    case kExit2Ir: return tms ? kUpdateIr : kShiftIr;
-    default: return tms ? kSelectDr : kIdle;  // Update-IR
-  }
-}
+using namespace iw::tap;
 
 // The TAP as the specification defines it, followed from the pins this bench drives:
 // state, IR, select register and what each scan shifted in. Independent of the RTL.
@@ -96,7 +69,7 @@ class TapTracker {
       bits_.push_back(tdi);
       if (count_ < jt::kCountMax) ++count_;
     }
-    state_ = tap_next(state_, tms);
+    state_ = iw::tap::next(state_, tms);
   }
 
   // Falling TCK: Update-IR and Update-DR act, Test-Logic-Reset resets IR and select.

@@ -3,35 +3,17 @@
 // five TMS-high edges from each state, asynchronous TRST_n in each state, random walks.
 #include <cstdio>
 #include <memory>
-#include <queue>
 #include <vector>
 
 #include "Viw_tap_fsm.h"
 #include "Viw_tap_fsm___024root.h"
 #include "iw_sim.h"
+#include "iw_tap.h"
 #include "verilated.h"
 
 namespace {
 
-// State codes of the specification's table.
-enum TapState : int {
-  kExit2Dr = 0x0,
-  kExit1Dr = 0x1,
-  kShiftDr = 0x2,
-  kPauseDr = 0x3,
-  kSelectIr = 0x4,
-  kUpdateDr = 0x5,
-  kCaptureDr = 0x6,
-  kSelectDr = 0x7,
-  kExit2Ir = 0x8,
-  kExit1Ir = 0x9,
-  kShiftIr = 0xA,
-  kPauseIr = 0xB,
-  kRunIdle = 0xC,
-  kUpdateIr = 0xD,
-  kCaptureIr = 0xE,
-  kReset = 0xF,
-};
+using namespace iw::tap;
 
 const char* state_name(int s) {
   static const char* names[16] = {"Exit2-DR", "Exit1-DR",  "Shift-DR",   "Pause-DR",
@@ -39,53 +21,6 @@ const char* state_name(int s) {
                                   "Exit2-IR", "Exit1-IR",  "Shift-IR",   "Pause-IR",
                                   "Run-Test/Idle", "Update-IR", "Capture-IR", "Test-Logic-Reset"};
   return (s >= 0 && s < 16) ? names[s] : "?";
-}
-
-// The IEEE 1149.1 state graph: next state on a rising TCK edge with the given TMS.
-int tap_next(int s, int tms) {
-  switch (s) {
-    case kReset: return tms ? kReset : kRunIdle;
-    case kRunIdle: return tms ? kSelectDr : kRunIdle;
-    case kSelectDr: return tms ? kSelectIr : kCaptureDr;
-    case kCaptureDr: return tms ? kExit1Dr : kShiftDr;
-    case kShiftDr: return tms ? kExit1Dr : kShiftDr;
-    case kExit1Dr: return tms ? kUpdateDr : kPauseDr;
-    case kPauseDr: return tms ? kExit2Dr : kPauseDr;
-    case kExit2Dr: return tms ? kUpdateDr : kShiftDr;
-    case kUpdateDr: return tms ? kSelectDr : kRunIdle;
-    case kSelectIr: return tms ? kReset : kCaptureIr;
-    case kCaptureIr: return tms ? kExit1Ir : kShiftIr;
-    case kShiftIr: return tms ? kExit1Ir : kShiftIr;
-    case kExit1Ir: return tms ? kUpdateIr : kPauseIr;
-    case kPauseIr: return tms ? kExit2Ir : kPauseIr;
-    case kExit2Ir: return tms ? kUpdateIr : kShiftIr;
-    case kUpdateIr: return tms ? kSelectDr : kRunIdle;
-  }
-  return -1;
-}
-
-// Shortest TMS sequence from one state to another (breadth-first over the graph).
-std::vector<int> tms_path(int from, int to) {
-  std::vector<int> prev(16, -1), prev_tms(16, -1);
-  std::queue<int> todo;
-  todo.push(from);
-  prev[from] = from;
-  while (!todo.empty()) {
-    int s = todo.front();
-    todo.pop();
-    if (s == to) break;
-    for (int tms = 0; tms < 2; ++tms) {
-      int n = tap_next(s, tms);
-      if (prev[n] < 0) {
-        prev[n] = s;
-        prev_tms[n] = tms;
-        todo.push(n);
-      }
-    }
-  }
-  std::vector<int> path;
-  for (int s = to; s != from; s = prev[s]) path.insert(path.begin(), prev_tms[s]);
-  return path;
 }
 
 class Bench {
@@ -178,7 +113,7 @@ class Bench {
     top_->tck_i = 1;
     top_->eval();
     if (model_ >= 0 && top_->trst_ni) {
-      model_ = tap_next(from, tms);
+      model_ = iw::tap::next(from, tms);
       arc_hit_[from][tms] = true;
     }
     check("rising TCK");
@@ -191,7 +126,7 @@ class Bench {
   }
 
   void go_to(int target) {
-    for (int tms : tms_path(model_, target)) cycle(tms);
+    for (int tms : iw::tap::path(model_, target)) cycle(tms);
     IW_CHECK(checker_, model_ == target, "navigation to %s ended in %s", state_name(target),
              state_name(model_));
   }
@@ -212,8 +147,8 @@ class Bench {
       for (int tms = 0; tms < 2; ++tms) {
         go_to(s);
         cycle(tms);
-        IW_CHECK(checker_, state_flop() == tap_next(s, tms), "arc %s --TMS=%d--> %s, got %s",
-                 state_name(s), tms, state_name(tap_next(s, tms)), state_name(state_flop()));
+        IW_CHECK(checker_, state_flop() == iw::tap::next(s, tms), "arc %s --TMS=%d--> %s, got %s",
+                 state_name(s), tms, state_name(iw::tap::next(s, tms)), state_name(state_flop()));
       }
 
     // Five TMS-high edges from each state end in Test-Logic-Reset.

@@ -4,79 +4,18 @@
 #include <algorithm>
 #include <cstdio>
 #include <memory>
-#include <queue>
 #include <string>
 #include <vector>
 
 #include "Vtb_tap_regs.h"
 #include "iw_sim.h"
+#include "iw_tap.h"
 #include "verilated.h"
 
 namespace {
 
-enum TapState : int {
-  kExit2Dr = 0x0,
-  kExit1Dr = 0x1,
-  kShiftDr = 0x2,
-  kPauseDr = 0x3,
-  kSelectIr = 0x4,
-  kUpdateDr = 0x5,
-  kCaptureDr = 0x6,
-  kSelectDr = 0x7,
-  kExit2Ir = 0x8,
-  kExit1Ir = 0x9,
-  kShiftIr = 0xA,
-  kPauseIr = 0xB,
-  kRunIdle = 0xC,
-  kUpdateIr = 0xD,
-  kCaptureIr = 0xE,
-  kReset = 0xF,
-};
+using namespace iw::tap;
 
-int tap_next(int s, int tms) {
-  switch (s) {
-    case kReset: return tms ? kReset : kRunIdle;
-    case kRunIdle: return tms ? kSelectDr : kRunIdle;
-    case kSelectDr: return tms ? kSelectIr : kCaptureDr;
-    case kCaptureDr: return tms ? kExit1Dr : kShiftDr;
-    case kShiftDr: return tms ? kExit1Dr : kShiftDr;
-    case kExit1Dr: return tms ? kUpdateDr : kPauseDr;
-    case kPauseDr: return tms ? kExit2Dr : kPauseDr;
-    case kExit2Dr: return tms ? kUpdateDr : kShiftDr;
-    case kUpdateDr: return tms ? kSelectDr : kRunIdle;
-    case kSelectIr: return tms ? kReset : kCaptureIr;
-    case kCaptureIr: return tms ? kExit1Ir : kShiftIr;
-    case kShiftIr: return tms ? kExit1Ir : kShiftIr;
-    case kExit1Ir: return tms ? kUpdateIr : kPauseIr;
-    case kPauseIr: return tms ? kExit2Ir : kPauseIr;
-    case kExit2Ir: return tms ? kUpdateIr : kShiftIr;
-    case kUpdateIr: return tms ? kSelectDr : kRunIdle;
-  }
-  return -1;
-}
-
-std::vector<int> tms_path(int from, int to) {
-  std::vector<int> prev(16, -1), prev_tms(16, -1);
-  std::queue<int> todo;
-  todo.push(from);
-  prev[from] = from;
-  while (!todo.empty()) {
-    int s = todo.front();
-    todo.pop();
-    if (s == to) break;
-    for (int tms = 0; tms < 2; ++tms) {
-      int n = tap_next(s, tms);
-      if (prev[n] < 0) {
-        prev[n] = s;
-        prev_tms[n] = tms;
-        todo.push(n);
-      }
-    }
-  }
-  std::vector<int> path;
-  for (int s = to; s != from; s = prev[s]) path.insert(path.begin(), prev_tms[s]);
-  return path;
-}
 
 // Decode vector order of the wrapper: reset, Capture-DR, Shift-DR, Update-DR,
 // Capture-IR, Shift-IR, Update-IR.
@@ -373,7 +312,7 @@ class Bench {
     if (!in_trst_) {
       for (auto& m : model_) m.rise(from, tdi, ready, rsp);
       if (from == kCaptureDr && model_[0].chain() == kDbg) capture_ready_hit_[ready] = true;
-      state_ = tap_next(from, tms);
+      state_ = iw::tap::next(from, tms);
       if (from == kReset && known_) window_known_ = true;
     }
     top_->tb_dec_i = decodes(state_);
@@ -405,7 +344,7 @@ class Bench {
   }
 
   void go_to(int target) {
-    for (int tms : tms_path(state_, target)) cycle(tms, (int)rng_.bits(1));
+    for (int tms : iw::tap::path(state_, target)) cycle(tms, (int)rng_.bits(1));
   }
 
   // Shift-IR, Exit1-IR (optionally Pause-IR, Exit2-IR), Update-IR; returns the four
