@@ -96,6 +96,13 @@ set iw_ss_frame   [iw_regs u_spi_shift ss_frame_q ss_frame_o]
 set iw_ss_count   [iw_regs u_spi_shift ss_count_q ss_count_o]
 set iw_ss_index   [iw_regs u_spi_shift ss_index_q]
 
+# ---- Scan test mode --------------------------------------------------------------------
+# test_mode_i is static and tied 0 in function; it only swaps the block's own resets for
+# rst_ni in scan test. Functional timing is therefore analysed with it held at 0, which
+# also leaves the reset bypass paths untimed. It gets a delay like every other input.
+set_input_delay -clock clk_i $iw_sys_io_delay [get_ports test_mode_i]
+set_case_analysis 0 [get_ports test_mode_i]
+
 # ---- Asynchronous resets ---------------------------------------------------------------
 # The reset pins get a delay only so that every input has one; no path from them is timed.
 set_input_delay -clock clk_i $iw_sys_io_delay [get_ports rst_ni]

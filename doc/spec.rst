@@ -65,6 +65,7 @@ port               dir   width        meaning
 ================== ===== ============ ==========================================================
 clk_i              in    1            system clock, 500 MHz
 rst_ni             in    1            system reset, active low, asynchronous
+test_mode_i        in    1            scan test mode, static; tie 0 in function
 tck_i              in    1            JTAG test clock, up to 50 MHz, may stop
 tms_i              in    1            JTAG mode select, sampled on rising TCK
 tdi_i              in    1            JTAG data in, sampled on rising TCK
@@ -130,6 +131,24 @@ SCLK             ``spi_frame_rst_n`` from    the frame state (bit counter, MISO 
 A frame in progress when system reset is released meets a frame state that is
 held clear until CS_n rises; its bit count is short, and it is dropped with a
 frame error.
+
+Scan test mode. ``test_mode_i`` is static: tied 0 in function, set only by a
+scan test. When 1, each asynchronous reset that the block makes itself (the
+system reset synchronizer's output, the TCK channel's reset synchronizer's output
+and the SPI frame reset) is replaced by ``rst_ni``, so that a scan flow controls
+every asynchronous reset from a pin; ``trst_ni`` stays as it is. The bypass is
+one cell, ``iw_rst_mux``, inside the reset synchronizer and on the frame reset's
+output; the units keep their ``rst_ni`` ports. With ``test_mode_i`` = 1 a pulse on
+``rst_ni`` resets every system flop, the channel's TCK half and the SCLK frame
+state with no clock edge. The SDC holds the pin at 0 for functional timing
+(``set_case_analysis``).
+
+Power-up of the TAP. IEEE 1149.1 requires Test-Logic-Reset at power-up, and the
+TAP has no power-on detector of its own. Drive ``trst_ni`` from the chip's
+power-on reset ANDed with the TRST_n pin, or from the power-on reset alone where
+the port has no TRST_n pin; until the first ``trst_ni`` pulse the TAP state is
+unknown (five TCK edges with TMS high still reach Test-Logic-Reset). The
+gate-level reset bench drives ``trst_ni`` that way.
 
 JTAG side
 =========
@@ -585,9 +604,15 @@ iw_sync #(WIDTH = 1, RESET_VALUE = 0)
    Two flops per bit, reset to RESET_VALUE. Plusarg ``+iw_sync_jitter`` in
    simulation: per bit, a random extra cycle on each change.
 
+iw_rst_mux
+   ``test_mode_i``, ``rst_ni``, ``rst_func_ni``, ``rst_no``: ``rst_no`` is
+   ``rst_ni`` in scan test mode and ``rst_func_ni`` otherwise. The only place
+   where a reset is bypassed.
+
 iw_rst_sync
-   ``clk_i``, ``rst_ni``, ``rst_no``. Asynchronous assert, release after two
-   ``clk_i`` rising edges.
+   ``clk_i``, ``rst_ni``, ``test_mode_i``, ``rst_no``. Asynchronous assert,
+   release after two ``clk_i`` rising edges; ``rst_ni`` itself in scan test mode
+   (through iw_rst_mux).
 
 iw_tap_fsm
    in: ``tck_i``, ``trst_ni``, ``tms_i``. out: Moore decodes of the state flop
@@ -608,6 +633,7 @@ iw_tap_regs #(IDCODE_VALUE)
 
 iw_jchan_tck
    in: ``tck_i``, ``rst_ni`` (raw system reset, synchronized inside on TCK),
+   ``test_mode_i``,
    ``tr_record_i[37:0]``, ``tr_launch_i``, ``tr_overrun_i``, ``tr_len_err_i``,
    ``tr_window_i``, ``jc_ack_i`` (from the system flop, synchronized inside).
    out: ``jc_req_o`` (falling-edge flop), ``jc_payload_o[40:0]`` (bits 37:0
@@ -631,9 +657,11 @@ iw_spi_shift
    ``ss_count_o[5:0]`` (rising edges, saturating at 41).
 
 iw_spi_port
-   in: ``clk_i``, ``rst_ni``, ``spi_cs_ni`` (raw, synchronized inside),
-   ``ss_frame_i[39:0]``, ``ss_count_i[5:0]``, ``ha_spi_grant_i``,
-   ``ha_spi_refuse_i``, ``dr_rdata_i[31:0]``. out: ``spi_frame_rst_no`` (flop),
+   in: ``clk_i``, ``rst_ni``, ``test_mode_i``, ``spi_cs_ni`` (raw,
+   synchronized inside), ``ss_frame_i[39:0]``, ``ss_count_i[5:0]``,
+   ``ha_spi_grant_i`` (a valid frame not granted was refused: the arbiter answers
+   every valid frame), ``dr_rdata_i[31:0]``. out: ``spi_frame_rst_no`` (flop, or
+   ``rst_ni`` in scan test mode),
    ``sp_rsp_o[39:0]`` (flop), ``sp_req_o`` (a valid frame is committed this
    clock), ``sp_write_o``, ``sp_addr_o[4:0]``, ``sp_wdata_o[31:0]``,
    ``sp_frame_active_o`` (synchronized CS_n low), ``sp_frame_err_o`` (pulse).

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/iw_sync.v
+rtl/iw_rst_mux.v
 rtl/iw_rst_sync.v
 rtl/iw_tap_fsm.v
 rtl/iw_tap_regs.v

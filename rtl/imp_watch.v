@@ -11,6 +11,8 @@ module imp_watch #(
 ) (
     input  wire              clk_i,
     input  wire              rst_ni,
+    // Scan test mode: static, 0 in function (specification, "Clocks and resets")
+    input  wire              test_mode_i,
     // JTAG
     input  wire              tck_i,
     input  wire              tms_i,
@@ -151,9 +153,10 @@ module imp_watch #(
   wire [              31:0] mb_c2h_data;
 
   iw_rst_sync u_sys_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(sys_rst_n)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
+      .rst_no     (sys_rst_n)
   );
 
   iw_tap_fsm u_tap_fsm (
@@ -196,6 +199,7 @@ module imp_watch #(
   iw_jchan_tck u_jchan_tck (
       .tck_i       (tck_i),
       .rst_ni      (rst_ni),
+      .test_mode_i (test_mode_i),
       .tr_record_i (tr_record),
       .tr_launch_i (tr_launch),
       .tr_overrun_i(tr_overrun),
@@ -240,11 +244,11 @@ module imp_watch #(
   iw_spi_port u_spi_port (
       .clk_i            (clk_i),
       .rst_ni           (sys_rst_n),
+      .test_mode_i      (test_mode_i),
       .spi_cs_ni        (spi_cs_ni),
       .ss_frame_i       (ss_frame),
       .ss_count_i       (ss_count),
       .ha_spi_grant_i   (ha_spi_grant),
-      .ha_spi_refuse_i  (ha_spi_refuse),
       .dr_rdata_i       (dr_rdata),
       .spi_frame_rst_no (spi_frame_rst_n),
       .sp_rsp_o         (sp_rsp),

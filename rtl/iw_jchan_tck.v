@@ -4,6 +4,7 @@
 module iw_jchan_tck (
     input  wire        tck_i,
     input  wire        rst_ni,
+    input  wire        test_mode_i,
     input  wire [37:0] tr_record_i,
     input  wire        tr_launch_i,
     input  wire        tr_overrun_i,
@@ -48,9 +49,10 @@ module iw_jchan_tck (
   reg                          jc_launch;
 
   iw_rst_sync u_rst_sync (
-      .clk_i (tck_i),
-      .rst_ni(rst_ni),
-      .rst_no(jc_rst_n)
+      .clk_i      (tck_i),
+      .rst_ni     (rst_ni),
+      .test_mode_i(test_mode_i),
+      .rst_no     (jc_rst_n)
   );
 
   iw_sync #(

@@ -1,9 +1,11 @@
 // imp-watch reset synchronizer: asserts its output asynchronously with rst_ni and
 // releases it on the second clk_i rising edge after rst_ni rises, so every flop it
-// resets leaves reset on one edge of its own clock with full recovery time.
+// resets leaves reset on one edge of its own clock with full recovery time. In scan
+// test mode the output is rst_ni itself.
 module iw_rst_sync (
     input  wire clk_i,
     input  wire rst_ni,
+    input  wire test_mode_i,
     output wire rst_no
 );
   `include "imp_watch_defs.vh"
@@ -23,6 +25,11 @@ module iw_rst_sync (
     end
   end
 
-  assign rst_no = rst_q;
+  iw_rst_mux u_rst_mux (
+      .test_mode_i(test_mode_i),
+      .rst_ni     (rst_ni),
+      .rst_func_ni(rst_q),
+      .rst_no     (rst_no)
+  );
 
 endmodule

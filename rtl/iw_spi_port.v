@@ -5,11 +5,11 @@
 module iw_spi_port (
     input  wire        clk_i,
     input  wire        rst_ni,
+    input  wire        test_mode_i,
     input  wire        spi_cs_ni,
     input  wire [39:0] ss_frame_i,
     input  wire [ 5:0] ss_count_i,
     input  wire        ha_spi_grant_i,
-    input  wire        ha_spi_refuse_i,
     input  wire [31:0] dr_rdata_i,
     output wire        spi_frame_rst_no,
     output wire [39:0] sp_rsp_o,
@@ -72,9 +72,9 @@ module iw_spi_port (
   end
 
   // The response is written only on a commit clock, while CS_n is high, so it is
-  // static for the whole next frame as the MISO mux requires. A valid frame is
-  // answered by the arbiter on this clock: DONE with the address and read data when
-  // granted, BUSY when refused.
+  // static for the whole next frame as the MISO mux requires. The arbiter answers a
+  // valid frame on this clock with a grant or a refusal, so a valid frame that is
+  // not granted was refused: DONE with the address and read data, or else BUSY.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sp_cs_prev_q <= 1'b1;
@@ -93,14 +93,20 @@ module iw_spi_port (
           if (!ss_frame_i[IW_REC_WRITE_BIT]) begin
             sp_rsp_q[IW_REC_DATA_W-1:0] <= dr_rdata_i;
           end
-        end else if (ha_spi_refuse_i) begin
+        end else begin
           sp_rsp_q[IW_SPI_RSP_BUSY_BIT] <= 1'b1;
         end
       end
     end
   end
 
-  assign spi_frame_rst_no  = sp_frame_rst_q;
+  iw_rst_mux u_frame_rst_mux (
+      .test_mode_i(test_mode_i),
+      .rst_ni     (rst_ni),
+      .rst_func_ni(sp_frame_rst_q),
+      .rst_no     (spi_frame_rst_no)
+  );
+
   assign sp_rsp_o          = sp_rsp_q;
   assign sp_req_o          = sp_commit & sp_valid;
   assign sp_write_o        = ss_frame_i[IW_REC_WRITE_BIT];

@@ -70,6 +70,7 @@ module tb_gate_worked_example;
   imp_watch u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .test_mode_i     (1'b0),
       .tck_i           (tck_i),
       .tms_i           (tms_i),
       .tdi_i           (tdi_i),

@@ -8,7 +8,6 @@ module iw_spi_port_chk (
     input wire [39:0] ss_frame_i,
     input wire [ 5:0] ss_count_i,
     input wire        ha_spi_grant_i,
-    input wire        ha_spi_refuse_i,
     input wire [31:0] dr_rdata_i,
     input wire        spi_frame_rst_no,
     input wire [39:0] sp_rsp_o,
@@ -69,9 +68,6 @@ module iw_spi_port_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_rise |-> chk_commit);
   a_one_commit_per_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_commit |-> !chk_committed_q);
-  a_arbiter_answers_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sp_req_o |-> ha_spi_grant_i != ha_spi_refuse_i);
   a_response_only_on_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(sp_rsp_o) |-> $past(chk_commit));
   a_response_error :
@@ -79,7 +75,7 @@ module iw_spi_port_chk (
       sp_frame_err_o |=> sp_rsp_o == (40'd1 << IW_SPI_RSP_ERROR_BIT));
   a_response_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sp_req_o && ha_spi_refuse_i |=> sp_rsp_o == (40'd1 << IW_SPI_RSP_BUSY_BIT));
+      sp_req_o && !ha_spi_grant_i |=> sp_rsp_o == (40'd1 << IW_SPI_RSP_BUSY_BIT));
   a_response_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sp_req_o && ha_spi_grant_i |=> sp_rsp_o == {3'b001, $past(

@@ -16,11 +16,12 @@ prove: abc --keep-going pdr
 cover: smtbmc yices
 
 [script]
-read_slang --std 1800-2017 -I . iw_sync_fv.sv iw_rst_sync.v iw_jchan_tck.v iw_jchan_tck_fv.sv --top iw_jchan_tck_fv
+read_slang --std 1800-2017 -I . iw_sync_fv.sv iw_rst_mux.v iw_rst_sync.v iw_jchan_tck.v iw_jchan_tck_fv.sv --top iw_jchan_tck_fv
 prep -top iw_jchan_tck_fv
 
 [files]
 ../../rtl/imp_watch_defs.vh
+../../rtl/iw_rst_mux.v
 ../../rtl/iw_rst_sync.v
 ../../rtl/iw_jchan_tck.v
 iw_sync_fv.sv

@@ -51,6 +51,7 @@ module iw_jchan_tck_fv (
   iw_jchan_tck u_dut (
       .tck_i       (tck_i),
       .rst_ni      (rst_ni),
+      .test_mode_i (1'b0),
       .tr_record_i (tr_record_i),
       .tr_launch_i (tr_launch_i),
       .tr_overrun_i(tr_overrun_i),

@@ -8,7 +8,6 @@ module iw_spi_port_fv (
     input wire [39:0] ss_frame_i,
     input wire [ 5:0] ss_count_i,
     input wire        ha_spi_grant_i,
-    input wire        ha_spi_refuse_i,
     input wire [31:0] dr_rdata_i
 );
   `include "imp_watch_defs.vh"
@@ -27,11 +26,11 @@ module iw_spi_port_fv (
   iw_spi_port u_dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .test_mode_i      (1'b0),
       .spi_cs_ni        (spi_cs_ni),
       .ss_frame_i       (ss_frame_i),
       .ss_count_i       (ss_count_i),
       .ha_spi_grant_i   (ha_spi_grant_i),
-      .ha_spi_refuse_i  (ha_spi_refuse_i),
       .dr_rdata_i       (dr_rdata_i),
       .spi_frame_rst_no (spi_frame_rst_no),
       .sp_rsp_o         (sp_rsp_o),

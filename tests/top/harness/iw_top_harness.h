@@ -333,6 +333,7 @@ class Harness {
     // Pins at 1 first, so that the falls of rst_ni and TRST_n are edges the RTL sees.
     top_->clk_i = 0;
     top_->rst_ni = 1;
+    top_->test_mode_i = 0;
     top_->trst_ni = 1;
     top_->tck_i = 0;
     top_->tms_i = 1;

@@ -6,6 +6,7 @@ module tb_top #(
 ) (
     input  wire              clk_i,
     input  wire              rst_ni,
+    input  wire              test_mode_i,
     input  wire              tck_i,
     input  wire              tms_i,
     input  wire              tdi_i,
@@ -51,6 +52,7 @@ module tb_top #(
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .test_mode_i     (test_mode_i),
       .tck_i           (tck_i),
       .tms_i           (tms_i),
       .tdi_i           (tdi_i),

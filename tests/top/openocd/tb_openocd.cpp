@@ -152,6 +152,7 @@ class Bench {
     dut_->spi_sclk_i = 0;
     dut_->spi_cs_ni = 1;
     dut_->spi_mosi_i = 0;
+    dut_->test_mode_i = 0;
     dut_->bus_valid_i = 0;
     dut_->bus_addr_i = 0;
     dut_->bus_data_i = 0;

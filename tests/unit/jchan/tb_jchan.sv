@@ -27,14 +27,16 @@ module tb_jchan (
 );
 
   iw_rst_sync u_sys_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(sys_rst_no)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_mode_i(1'b0),
+      .rst_no     (sys_rst_no)
   );
 
   iw_jchan_tck u_jchan_tck (
       .tck_i       (tck_i),
       .rst_ni      (rst_ni),
+      .test_mode_i (1'b0),
       .tr_record_i (tr_record_i),
       .tr_launch_i (tr_launch_i),
       .tr_overrun_i(tr_overrun_i),

@@ -217,7 +217,6 @@ void Bench::settle() {
   const bool refuse = pending_.active ? pending_.refuse : false;
   const uint32_t garbage = pending_.active ? pending_.garbage : 0x5A5A5A5Au;
   top_->ha_spi_grant_i = req && !refuse;
-  top_->ha_spi_refuse_i = req && refuse;
   top_->dr_rdata_i = (req && !refuse) ? mem_[top_->sp_addr_o & 31] : garbage;
   top_->eval();
   if (!top_->spi_frame_rst_no) {

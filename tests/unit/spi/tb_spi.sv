@@ -1,6 +1,6 @@
 // SPI slave test wrapper: the SCLK shift register and the system-side port wired as
-// in the top level, the port behind its reset synchronizer; the arbiter's grant and
-// refuse and the register read data come from the testbench.
+// in the top level, the port behind its reset synchronizer; the arbiter's grant
+// (a valid frame not granted is refused) and the register read data come from the testbench.
 module tb_spi (
     input  wire        clk_i,
     input  wire        rst_ni,
@@ -8,7 +8,6 @@ module tb_spi (
     input  wire        spi_cs_ni,
     input  wire        spi_mosi_i,
     input  wire        ha_spi_grant_i,
-    input  wire        ha_spi_refuse_i,
     input  wire [31:0] dr_rdata_i,
     output wire        sys_rst_no,
     output wire        spi_miso_o,
@@ -26,9 +25,10 @@ module tb_spi (
 );
 
   iw_rst_sync u_sys_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(sys_rst_no)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_mode_i(1'b0),
+      .rst_no     (sys_rst_no)
   );
 
   iw_spi_shift u_spi_shift (
@@ -46,11 +46,11 @@ module tb_spi (
   iw_spi_port u_spi_port (
       .clk_i            (clk_i),
       .rst_ni           (sys_rst_no),
+      .test_mode_i      (1'b0),
       .spi_cs_ni        (spi_cs_ni),
       .ss_frame_i       (ss_frame_o),
       .ss_count_i       (ss_count_o),
       .ha_spi_grant_i   (ha_spi_grant_i),
-      .ha_spi_refuse_i  (ha_spi_refuse_i),
       .dr_rdata_i       (dr_rdata_i),
       .spi_frame_rst_no (spi_frame_rst_no),
       .sp_rsp_o         (sp_rsp_o),
