@@ -63,12 +63,18 @@ lint:
 	    { echo "lint: $$f needs verible-verilog-format"; status=1; }; \
 	done; exit $$status
 
-elab:
-	@mkdir -p $(BUILD)/elab
-	@rm -f $(BUILD)/elab/*.rpt
-	@ELAB_BUILD=$(BUILD)/elab TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl || \
-	  { tail -20 $(BUILD)/elab/yosys.log; exit 1; }
-	@scripts/check-elab $(BUILD)/elab
+# ELAB_template: target, top module, file list, configurations (LABEL:NAME=VALUE,... each).
+define ELAB_template
+.PHONY: $(1)
+$(1):
+	@mkdir -p $(BUILD)/$(1)
+	@rm -f $(BUILD)/$(1)/*.rpt
+	@ELAB_BUILD=$(BUILD)/$(1) ELAB_TOP=$(2) ELAB_FILELIST=$(3) ELAB_CONFIGS="$(4)" TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(BUILD)/$(1)/yosys.log -c scripts/elab.tcl || \
+	  { tail -20 $(BUILD)/$(1)/yosys.log; exit 1; }
+	@scripts/check-elab $(BUILD)/$(1) $(2) $(4)
+endef
+$(eval $(call ELAB_template,elab,imp_watch,rtl/imp_watch.f,wp1:NUM_WP=1 wp2:NUM_WP=2 wp3:NUM_WP=3))
 
 # ---- coverage ---------------------------------------------------------------------
 # Every test in TESTS built again with line and branch coverage in $(BUILD)/cov/NAME,
@@ -101,52 +107,9 @@ coverage:
 clean:
 	rm -rf $(BUILD)
 
-# ---- sta ---------------------------------------------------------------------------------
-# Pre-placement static timing at the ASAP7 slow corner (not part of `all` or CI): Yosys
-# (read_slang, NUM_WP=2) maps the design to the RVT cells of the stock OpenROAD flow's
-# ASAP7 platform in FLOW_HOME; OpenSTA checks the netlist against
-# constraints/imp_watch.sdc. Fails on a negative slack, a check_setup finding (an
-# unconstrained endpoint among them), an uncovered crossing, a crossing bound that times
-# no path, or a missing summary line. Yosys and its one abc process use one core.
-STA           ?= sta
-STA_DIR       := $(BUILD)/sta
-ASAP7_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-STA_LIBS      := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-                 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-                 asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-                 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-                 asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-STA_SUMMARY   := 'check_setup findings: 0' 'unconstrained endpoints: 0' \
-                 'worst setup slack clk_i: ' 'worst crossing bound into clk_i: ' \
-                 'worst setup slack tck_i: ' 'worst crossing bound into tck_i: ' \
-                 'worst setup slack spi_sclk_i: ' 'worst crossing bound into spi_sclk_i: ' \
-                 'crossing bounds: ' 'worst hold slack ' 'uncovered crossings: 0' \
-                 'worst path: ' 'result: PASS'
-
-.PHONY: sta
-sta:
-	@test -n "$(FLOW_HOME)" && test -d "$(ASAP7_LIB_DIR)" || \
-	  { echo "sta: no ASAP7 platform under FLOW_HOME ('$(FLOW_HOME)')"; exit 1; }
-	@mkdir -p $(STA_DIR)/lib
-	@rm -f $(STA_DIR)/lib/*.lib $(STA_DIR)/*.rpt $(STA_DIR)/*.log $(STA_DIR)/imp_watch.v
-	@for lib in $(STA_LIBS); do \
-	  case $$lib in \
-	    *.gz) zcat $(ASAP7_LIB_DIR)/$$lib > $(STA_DIR)/lib/$${lib%.gz} ;; \
-	    *) cp $(ASAP7_LIB_DIR)/$$lib $(STA_DIR)/lib/ ;; \
-	  esac || { echo "sta: cannot read $$lib"; exit 1; }; \
-	done
-	@echo "sta: synthesis to ASAP7 (log in $(STA_DIR)/synth.log)"
-	@STA_BUILD=$(STA_DIR) TMPDIR=/tmp $(YOSYS) -q -l $(STA_DIR)/synth.log -c flow/synth.tcl || \
-	  { tail -20 $(STA_DIR)/synth.log; exit 1; }
-	@STA_BUILD=$(STA_DIR) $(STA) -no_init -no_splash -exit flow/sta.tcl > $(STA_DIR)/sta.log 2>&1; \
-	  status=$$?; grep '^sta: ' $(STA_DIR)/sta.log; \
-	  [ $$status -eq 0 ] || { echo "sta: OpenSTA exited with $$status (log in $(STA_DIR)/sta.log)"; exit 1; }
-	@for line in $(STA_SUMMARY); do \
-	  grep -q "^$$line" $(STA_DIR)/sta_summary.rpt 2>/dev/null || \
-	    { echo "sta: summary has no line '$$line'"; exit 1; }; \
-	done
-	@! grep -q 'slack -' $(STA_DIR)/sta_summary.rpt || { echo "sta: negative slack"; exit 1; }
-	@echo "sta: worst paths in $(STA_DIR)/worst_paths.rpt"
+# Pre-placement static timing at the ASAP7 slow corner (not part of `all` or CI); the
+# rules are in flow/sta.mk, one target per block.
+include flow/sta.mk
 
 # ---- formal --------------------------------------------------------------------------
 # SymbiYosys proofs of the units' key control properties: verif/formal/iw_UNIT.sby holds

@@ -1,9 +1,10 @@
-# Routed imp_watch check, run inside the stock flow on its final database, SDC and
+# Routed block check, run inside the stock flow on its final database, SDC and
 # extracted parasitics. Writes one summary line per figure to PNR_REPORT_DIR and exits 1
 # on an unrouted net, a router DRC violation, a check_setup finding, an untimed output, a
 # clock other than the specified ones, or a negative setup or hold slack at any corner.
 set report_dir $::env(PNR_REPORT_DIR)
-set clock_periods {clk_i 2000 tck_i 20000 spi_sclk_i 40000}
+# The block's clocks and their periods in ps, as PNR_CLOCKS gives them (NAME PERIOD ...).
+set clock_periods $::env(PNR_CLOCKS)
 set failed 0
 set summary [open $report_dir/pnr_summary.rpt w]
 

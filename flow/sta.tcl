@@ -1,9 +1,10 @@
-# Pre-placement static timing of the synthesized imp_watch at the ASAP7 slow corner.
-# Writes its reports and a one-line-per-check summary to STA_BUILD and exits 1 on a
-# negative slack, a check_setup finding, an uncovered crossing, a crossing bound that
-# times no path, or any error.
+# Pre-placement static timing of a synthesized block (STA_TOP, constraints STA_SDC, clocks
+# STA_CLOCKS) at the ASAP7 slow corner. Writes its reports and a one-line-per-check
+# summary to STA_BUILD and exits 1 on a negative slack, a check_setup finding, an
+# uncovered crossing, a crossing bound that times no path, or any error.
 set build $::env(STA_BUILD)
-set clocks {clk_i tck_i spi_sclk_i}
+set top $::env(STA_TOP)
+set clocks $::env(STA_CLOCKS)
 set failed 0
 set summary [open $build/sta_summary.rpt w]
 
@@ -21,12 +22,19 @@ proc path_text {path_end} {
 }
 
 proc run {} {
-  global build clocks failed
+  global build top clocks failed
 
   foreach lib [lsort [glob $build/lib/*.lib]] { read_liberty $lib }
-  read_verilog $build/imp_watch.v
-  link_design imp_watch
-  read_sdc constraints/imp_watch.sdc
+  read_verilog $build/$top.v
+  link_design $top
+  read_sdc $::env(STA_SDC)
+  # The clocks of the constraints are the ones the block was declared with.
+  set declared {}
+  foreach clk [all_clocks] { lappend declared [get_name $clk] }
+  set declared [lsort $declared]
+  if {$declared ne [lsort $clocks]} {
+    error "clocks of the constraints ($declared) are not STA_CLOCKS ($clocks)"
+  }
 
   # Before placement each synchronized reset is one unbuffered net of several hundred
   # loads, so its recovery and removal figures mean nothing yet: timing here is data
@@ -51,9 +59,11 @@ proc run {} {
 
   # Worst setup slack per clock: the clock's own paths (its path group) and, apart, the
   # crossing bounds that end in it (the set_max_delay group).
+  # One clock has no crossing, and so no crossing bound to report.
   foreach clk $clocks {
-    foreach {label group} [list "worst setup slack $clk" $clk \
-        "worst crossing bound into $clk" {path delay}] {
+    set groups [list "worst setup slack $clk" $clk]
+    if {[llength $clocks] > 1} { lappend groups "worst crossing bound into $clk" {path delay} }
+    foreach {label group} $groups {
       set ends [find_timing_paths -to [get_clocks $clk] -path_delay max \
           -path_group [list $group] -group_path_count 1 -endpoint_path_count 1]
       if {[llength $ends] == 0} {
@@ -70,6 +80,7 @@ proc run {} {
   # Every crossing bound of the constraints must time at least one path; a bound whose
   # registers or clocks no longer meet (or that another exception overrides) fails.
   set idle 0
+  if {![info exists ::iw_crossing_bounds]} { set ::iw_crossing_bounds {} }
   foreach bound $::iw_crossing_bounds {
     lassign $bound from to
     set ends [find_timing_paths -from $from -to $to -path_delay max -group_path_count 1]
@@ -79,7 +90,9 @@ proc run {} {
     }
   }
   note "crossing bounds: [llength $::iw_crossing_bounds], not in force: $idle"
-  if {$idle > 0 || [llength $::iw_crossing_bounds] == 0} { set failed 1 }
+  if {$idle > 0 || ([llength $clocks] > 1 && [llength $::iw_crossing_bounds] == 0)} {
+    set failed 1
+  }
 
   set holds [find_timing_paths -path_delay min -group_path_count 1 \
       -endpoint_path_count 1 -sort_by_slack]

@@ -1,14 +1,20 @@
-# Reads the whole design with read_slang for each legal NUM_WP, flattens it and
-# writes Yosys' own check and latch reports for scripts/check-elab to judge.
+# Reads a design with read_slang in each configuration (ELAB_CONFIGS: LABEL:NAME=VALUE,...),
+# flattens it and writes Yosys' own check and latch reports for scripts/check-elab.
 set build $::env(ELAB_BUILD)
-foreach num_wp {1 2 3} {
+set top $::env(ELAB_TOP)
+foreach config $::env(ELAB_CONFIGS) {
+  lassign [split $config :] label params
+  set param_args {}
+  foreach param [split $params ,] {
+    if {$param ne ""} { lappend param_args -G $param }
+  }
   yosys design -reset
-  yosys read_slang --std 1364-2005 -f rtl/imp_watch.f --top imp_watch -G NUM_WP=$num_wp
-  yosys hierarchy -check -top imp_watch
+  yosys read_slang --std 1364-2005 -f $::env(ELAB_FILELIST) --top $top {*}$param_args
+  yosys hierarchy -check -top $top
   yosys proc
   yosys flatten
   yosys opt_clean
-  yosys tee -q -o $build/check_wp$num_wp.rpt check
-  yosys tee -q -o $build/latch_wp$num_wp.rpt select -count t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
-  yosys tee -q -o $build/stat_wp$num_wp.rpt stat
+  yosys tee -q -o $build/check_$label.rpt check
+  yosys tee -q -o $build/latch_$label.rpt select -count t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+  yosys tee -q -o $build/stat_$label.rpt stat
 }
