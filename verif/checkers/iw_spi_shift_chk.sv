@@ -1,6 +1,7 @@
 // imp-watch SPI shifter checker: shifting, the saturating bit count, the MISO bit
-// index against the count, MISO and its enable, and the response held static during a
-// frame, bound into every iw_spi_shift.
+// index against the count and stopping at the frame end, MISO and its enable, nothing
+// moving while CS_n is high, the frame reset clearing count and index, and the response
+// held static during a frame, bound into every iw_spi_shift.
 module iw_spi_shift_chk (
     input wire        spi_sclk_i,
     input wire        spi_cs_ni,
@@ -33,7 +34,15 @@ module iw_spi_shift_chk (
   always @(posedge spi_sclk_i) begin
     chk_edge_num_q <= chk_release_num_q;
   end
-  wire chk_same_frame = chk_edge_num_q == chk_release_num_q;
+  wire        chk_same_frame = chk_edge_num_q == chk_release_num_q;
+
+  // The same for falling SCLK edges, which move the MISO index.
+  reg  [31:0] chk_fall_num_q;
+  always @(negedge spi_sclk_i) begin
+    chk_fall_num_q <= chk_release_num_q;
+  end
+  wire chk_fall_same_frame = chk_fall_num_q == chk_release_num_q;
+  wire chk_fall_off = !spi_frame_rst_ni || !chk_fall_same_frame;
 
   // Expected MISO from the count: in mode 0, before each rising edge, as many falling
   // edges as rising edges have passed since the frame state was cleared.
@@ -80,6 +89,36 @@ module iw_spi_shift_chk (
   a_miso_bit :
   assert property (@(posedge spi_sclk_i) disable iff (!spi_frame_rst_ni || !chk_clean_q)
       !spi_cs_ni |-> spi_miso_o == chk_miso);
+  a_index_never_above_frame :
+  assert property (@(negedge spi_sclk_i) disable iff (!spi_frame_rst_ni) ss_index_q <= CHK_FULL);
+  a_index_step :
+  assert property (@(negedge spi_sclk_i) disable iff (!spi_frame_rst_ni || !chk_clean_q)
+      chk_fall_same_frame && $past(
+      !spi_cs_ni
+  ) |-> ss_index_q == ($past(
+      ss_index_q
+  ) == CHK_FULL ? CHK_FULL : $past(
+      ss_index_q
+  ) + 6'd1));
+  // Nothing moves while CS_n is high: an SCLK edge then (another slave's traffic, which
+  // the formal proof assumes away) changes neither the count nor the index.
+  a_count_still_while_deselected :
+  assert property (@(posedge spi_sclk_i) disable iff (!spi_frame_rst_ni || !chk_same_frame) $past(
+      spi_cs_ni
+  ) |-> $stable(
+      ss_count_o
+  ));
+  a_index_still_while_deselected :
+  assert property (@(negedge spi_sclk_i) disable iff (chk_fall_off) $past(
+      spi_cs_ni
+  ) |-> $stable(
+      ss_index_q
+  ));
+  // The frame reset clears count and index: both read 0 as it is released.
+  a_frame_reset_clears_count :
+  assert property (@(posedge spi_frame_rst_ni) ss_count_o == 6'd0);
+  a_frame_reset_clears_index :
+  assert property (@(posedge spi_frame_rst_ni) ss_index_q == 6'd0);
   a_miso_enable :
   assert property (@(posedge spi_sclk_i) spi_miso_oe_o == !spi_cs_ni);
   a_response_static_in_frame :
