@@ -1,5 +1,6 @@
-// imp-watch debug register file checker: side effects only with an access, the debug
-// control register, sticky status flags, hit capture, and reserved reads.
+// imp-watch debug register file checker: side effects only with an access and one unit
+// strobed per access, the W1C strobes, the debug control register, sticky status flags,
+// hit capture, and reserved addresses (read 0, write nothing).
 module iw_dbg_regs_chk #(
     parameter integer NUM_WP = 2,
     parameter integer ADDR_W = 32,
@@ -33,8 +34,11 @@ module iw_dbg_regs_chk #(
     input wire              dr_req_cause_clr_o,
     input wire [NUM_WP-1:0] dr_mon_clr_o,
     input wire [NUM_WP-1:0] dr_wp_wr_en_o,
+    input wire [       2:0] dr_wp_sel_o,
+    input wire [      31:0] dr_wp_wdata_o,
     input wire              dr_mb_push_o,
     input wire              dr_mb_pop_o,
+    input wire [      31:0] dr_mb_wdata_o,
     input wire [       1:0] dr_mb_flag_clr_o,
     // Internal state of the register file
     input wire [       3:0] dr_sticky_q,
@@ -76,16 +80,20 @@ module iw_dbg_regs_chk #(
   wire chk_any_strobe = dr_wp_wr_en_o != '0 || dr_mb_push_o || dr_mb_pop_o ||
       dr_mb_flag_clr_o != '0 || chk_any_cause_clr;
 
-  // Watchpoint register addresses of the implemented watchpoints, from the map.
+  // Watchpoint register addresses of the implemented watchpoints, from the map, and
+  // the watchpoint they belong to.
   reg chk_wp_addr;
+  reg [NUM_WP-1:0] chk_wp_target;
   integer chk_index;
   always @(*) begin
-    chk_wp_addr = 1'b0;
+    chk_wp_addr   = 1'b0;
+    chk_wp_target = '0;
     for (chk_index = 0; chk_index < NUM_WP; chk_index = chk_index + 1) begin
       if (ha_acc_addr_i >= CHK_WP_FIRST + CHK_WP_STRIDE * 5'(chk_index) &&
           ha_acc_addr_i <= CHK_WP_FIRST + CHK_WP_STRIDE * 5'(chk_index) + 5'(IW_WPR_CTRL_MASK))
       begin
-        chk_wp_addr = 1'b1;
+        chk_wp_addr              = 1'b1;
+        chk_wp_target[chk_index] = 1'b1;
       end
     end
   end
@@ -114,6 +122,44 @@ module iw_dbg_regs_chk #(
 
   a_wp_write_one_hot :
   assert property (dr_wp_wr_en_o != '0 |-> $onehot(dr_wp_wr_en_o));
+
+  a_wp_write_target :
+  assert property (dr_wp_wr_en_o == (chk_wr ? chk_wp_target : '0));
+
+  a_wp_write_sel :
+  assert property (dr_wp_wr_en_o != '0 |-> dr_wp_sel_o == ha_acc_addr_i[2:0]);
+
+  a_wp_write_data :
+  assert property (dr_wp_wr_en_o != '0 |-> dr_wp_wdata_o == ha_acc_wdata_i);
+
+  a_push_data :
+  assert property (dr_mb_push_o |-> dr_mb_wdata_o == ha_acc_wdata_i);
+
+  // At most one unit strobed per access: watchpoints, push, pop, mailbox flags, cause.
+  a_one_unit_per_access :
+  assert property ($onehot0(
+      {dr_wp_wr_en_o != '0, dr_mb_push_o, dr_mb_pop_o, dr_mb_flag_clr_o != '0, chk_any_cause_clr}
+  ));
+
+  // Write-one-to-clear strobes: the written ones of the halt cause and mailbox control
+  // registers, passed to the bits' owners; nothing else clears.
+  wire              chk_cause_wr = chk_wr && ha_acc_addr_i == IW_ADDR_CAUSE;
+  wire [NUM_WP-1:0] chk_wp_cause_ones = ha_acc_wdata_i[IW_CAUSE_WP_LSB+:NUM_WP];
+  wire [NUM_WP-1:0] chk_mon_ones = ha_acc_wdata_i[IW_CAUSE_MON_LSB+:NUM_WP];
+  wire              chk_mbox_ctrl_wr = chk_wr && ha_acc_addr_i == IW_ADDR_MBOX_CTRL;
+
+  a_wp_cause_clr_strobe :
+  assert property (dr_wp_cause_clr_o == (chk_cause_wr ? chk_wp_cause_ones : '0));
+
+  a_req_cause_clr_strobe :
+  assert property (dr_req_cause_clr_o == (chk_cause_wr && ha_acc_wdata_i[IW_CAUSE_REQ]));
+
+  a_mon_clr_strobe :
+  assert property (dr_mon_clr_o == (chk_cause_wr ? chk_mon_ones : '0));
+
+  a_mb_flag_clr_strobe :
+  assert property (dr_mb_flag_clr_o == (chk_mbox_ctrl_wr ?
+      ha_acc_wdata_i[IW_MBOX_C2H_EMPTY_READ:IW_MBOX_H2C_OVERFLOW] : 2'b00));
 
   // Debug control: SBZ never stored and reads 0; a write lands masked, on its edge.
   a_sbz_never_stored :
@@ -164,6 +210,18 @@ module iw_dbg_regs_chk #(
       a_sticky_cleared :
       assert property (chk_sticky_clr[flag_index] && !chk_sticky_set[flag_index] |=>
           !dr_sticky_q[flag_index]);
+
+      // The whole rule in one expression: kept unless a 1 is written, the event wins.
+      a_sticky_next :
+      assert property (1'b1 |=> dr_sticky_q[flag_index] == ($past(
+          dr_sticky_q[flag_index] && !chk_sticky_clr[flag_index]
+      ) || $past(
+          chk_sticky_set[flag_index]
+      )));
+
+      a_sticky_read :
+      assert property (ha_acc_addr_i == IW_ADDR_STATUS |->
+          dr_rdata_o[IW_STAT_JTAG_LEN+flag_index] == dr_sticky_q[flag_index]);
     end
   endgenerate
 
@@ -235,6 +293,12 @@ module iw_dbg_regs_chk #(
 
   a_reserved_reads_zero :
   assert property (chk_reserved |-> dr_rdata_o == '0);
+
+  a_reserved_no_strobe :
+  assert property (chk_reserved |-> !chk_any_strobe);
+
+  a_reserved_ctrl_kept :
+  assert property (chk_reserved |-> dr_ctrl_d_o == dr_ctrl_q_o);
 
 endmodule
 
