@@ -1,5 +1,6 @@
-// imp-watch mailbox checker: chip-side valid/ready rules, the one-word slots and the
-// sticky write-one-to-clear flags.
+// imp-watch mailbox checker: chip-side valid/ready rules, the one-word slots against a
+// shadow-model scoreboard (no word overwritten, lost or duplicated) and the sticky
+// write-one-to-clear flags.
 module iw_mailbox_chk (
     input wire        clk_i,
     input wire        rst_ni,
@@ -126,6 +127,83 @@ module iw_mailbox_chk (
 
   a_empty_read_only_by_event :
   assert property ($rose(mb_c2h_empty_read_o) |-> $past(chk_c2h_pop_empty));
+
+  // Shadow model of both slots and flags, from the specification, and scoreboard counts
+  // of words in and out of each slot (2 bits each; their difference is what matters).
+  reg         chk_h2c_full_q;
+  reg  [31:0] chk_h2c_word_q;
+  reg         chk_c2h_full_q;
+  reg  [31:0] chk_c2h_word_q;
+  reg         chk_overflow_q;
+  reg         chk_empty_read_q;
+  reg  [ 1:0] chk_h2c_in_q;
+  reg  [ 1:0] chk_h2c_out_q;
+  reg  [ 1:0] chk_c2h_in_q;
+  reg  [ 1:0] chk_c2h_out_q;
+  wire        chk_push_taken = dr_mb_push_i && !chk_h2c_full_q;
+  wire        chk_push_dropped = dr_mb_push_i && chk_h2c_full_q;
+  wire        chk_pop_word = dr_mb_pop_i && chk_c2h_full_q;
+  wire        chk_pop_empty = dr_mb_pop_i && !chk_c2h_full_q;
+  wire        chk_h2c_out = mbox_h2c_valid_o && mbox_h2c_ready_i;
+  wire        chk_c2h_out = dr_mb_pop_i && mb_c2h_full_o;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_h2c_full_q   <= 1'b0;
+      chk_h2c_word_q   <= 32'd0;
+      chk_c2h_full_q   <= 1'b0;
+      chk_c2h_word_q   <= 32'd0;
+      chk_overflow_q   <= 1'b0;
+      chk_empty_read_q <= 1'b0;
+      chk_h2c_in_q     <= 2'd0;
+      chk_h2c_out_q    <= 2'd0;
+      chk_c2h_in_q     <= 2'd0;
+      chk_c2h_out_q    <= 2'd0;
+    end else begin
+      if (chk_push_taken) begin
+        chk_h2c_full_q <= 1'b1;
+        chk_h2c_word_q <= dr_mb_wdata_i;
+      end else if (chk_h2c_full_q && mbox_h2c_ready_i) begin
+        chk_h2c_full_q <= 1'b0;
+      end
+      if (chk_c2h_take) begin
+        chk_c2h_full_q <= 1'b1;
+        chk_c2h_word_q <= mbox_c2h_data_i;
+      end else if (chk_pop_word) begin
+        chk_c2h_full_q <= 1'b0;
+      end
+      chk_overflow_q   <= (chk_overflow_q && !chk_clr_overflow) || chk_push_dropped;
+      chk_empty_read_q <= (chk_empty_read_q && !chk_clr_empty_read) || chk_pop_empty;
+      chk_h2c_in_q     <= chk_h2c_in_q + {1'b0, chk_push_taken};
+      chk_h2c_out_q    <= chk_h2c_out_q + {1'b0, chk_h2c_out};
+      chk_c2h_in_q     <= chk_c2h_in_q + {1'b0, chk_c2h_take};
+      chk_c2h_out_q    <= chk_c2h_out_q + {1'b0, chk_c2h_out};
+    end
+  end
+
+  a_h2c_model_full :
+  assert property (mb_h2c_full_o == chk_h2c_full_q);
+
+  a_h2c_model_word :
+  assert property (chk_h2c_full_q |-> mbox_h2c_data_o == chk_h2c_word_q);
+
+  a_h2c_one_word_in_flight :
+  assert property (chk_h2c_in_q - chk_h2c_out_q == {1'b0, mb_h2c_full_o});
+
+  a_c2h_model_full :
+  assert property (mb_c2h_full_o == chk_c2h_full_q);
+
+  a_c2h_model_word :
+  assert property (mb_c2h_data_o == (chk_c2h_full_q ? chk_c2h_word_q : 32'd0));
+
+  a_c2h_one_word_in_flight :
+  assert property (chk_c2h_in_q - chk_c2h_out_q == {1'b0, mb_c2h_full_o});
+
+  a_overflow_model :
+  assert property (mb_h2c_overflow_o == chk_overflow_q);
+
+  a_empty_read_model :
+  assert property (mb_c2h_empty_read_o == chk_empty_read_q);
 
 endmodule
 
