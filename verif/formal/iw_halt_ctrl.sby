@@ -1,8 +1,12 @@
-# iw_halt_ctrl at the default NUM_WP: unbounded proof (abc pdr, every failing
-# assertion reported) and reachability of its covers.
+# iw_halt_ctrl at NUM_WP 1, 2 and 3: unbounded proof (abc pdr, every failing assertion
+# reported) and reachability of its covers, per value.
 [tasks]
-prove
-cover
+prove_wp1: prove wp1
+prove_wp2: prove wp2
+prove_wp3: prove wp3
+cover_wp1: cover wp1
+cover_wp2: cover wp2
+cover_wp3: cover wp3
 
 [options]
 prove: mode prove
@@ -14,7 +18,9 @@ prove: abc --keep-going pdr
 cover: smtbmc yices
 
 [script]
-read_slang --std 1800-2017 -I . iw_halt_ctrl.v iw_halt_ctrl_fv.sv --top iw_halt_ctrl_fv
+wp1: read_slang --std 1800-2017 -I . -G NUM_WP=1 iw_halt_ctrl.v iw_halt_ctrl_fv.sv --top iw_halt_ctrl_fv
+wp2: read_slang --std 1800-2017 -I . -G NUM_WP=2 iw_halt_ctrl.v iw_halt_ctrl_fv.sv --top iw_halt_ctrl_fv
+wp3: read_slang --std 1800-2017 -I . -G NUM_WP=3 iw_halt_ctrl.v iw_halt_ctrl_fv.sv --top iw_halt_ctrl_fv
 prep -top iw_halt_ctrl_fv
 
 [files]
