@@ -1,6 +1,9 @@
 // imp-watch formal wrapper for iw_halt_ctrl: break_o rises only the clock after a
-// recorded halt-mode hit or a landed DBGRQ (and always after such a hit), cause and MON
-// bits never clear without a write of ones, and hits are ignored while halted.
+// recorded halt-mode hit or a landed DBGRQ (and always after such a hit), monitor-mode
+// hits freeze and interrupt without a halt, cause and MON bits are set only by their
+// event and never clear without a write of ones (an event on the clearing edge wins),
+// REQ follows DBGRQ, hits are ignored while halted, and the outputs and the capture
+// interface are as the halt protocol gives them.
 module iw_halt_ctrl_fv #(
     parameter integer NUM_WP = 2
 ) (
@@ -72,6 +75,11 @@ module iw_halt_ctrl_fv #(
   reg  [NUM_WP-1:0] fv_wp_clr_prev_q;
   reg               fv_req_clr_prev_q;
   reg  [NUM_WP-1:0] fv_mon_clr_prev_q;
+  reg               fv_mon_hit_prev_q;
+  reg  [NUM_WP-1:0] fv_mon_hits_prev_q;
+  reg               fv_dbgack_prev_q;
+  reg               fv_intdis_prev_q;
+  reg               fv_release_prev_q;
   initial fv_started_q = 1'b0;
   always @(posedge clk_i) begin
     fv_started_q        <= 1'b1;
@@ -86,6 +94,11 @@ module iw_halt_ctrl_fv #(
     fv_wp_clr_prev_q    <= dr_wp_cause_clr_i;
     fv_req_clr_prev_q   <= dr_req_cause_clr_i;
     fv_mon_clr_prev_q   <= dr_mon_clr_i;
+    fv_mon_hit_prev_q   <= |fv_mon_hits;
+    fv_mon_hits_prev_q  <= fv_mon_hits;
+    fv_dbgack_prev_q    <= dr_ctrl_d_i[IW_CTRL_DBGACK];
+    fv_intdis_prev_q    <= dr_ctrl_d_i[IW_CTRL_INTDIS];
+    fv_release_prev_q   <= hc_release_o;
   end
   wire fv_live = fv_started_q && rst_ni && fv_rst_n_prev_q;
 
@@ -132,12 +145,69 @@ module iw_halt_ctrl_fv #(
     end
   end
 
-  // Reachability: a halt by a hit, a halt by DBGRQ, a resume, and a hit while halted.
+  // The halted state as the cause bits give it, and the hits recorded this clock.
+  wire              fv_halted = (|hc_wp_cause_o) || hc_req_cause_o;
+  wire [NUM_WP-1:0] fv_recorded = break_o ? {NUM_WP{1'b0}} : wp_hit_s1_i;
+
+  // Concurrent twins in iw_halt_ctrl_chk: a_monitor_latency, a_wp_cause_clear,
+  // a_mon_clear, a_wp_cause_set_by_hit, a_mon_set_by_hit, a_req_set, a_req_rise_cause,
+  // a_req_clear, a_break_is_halted (hc_halted_o), a_freeze, a_monitor_irq, a_dbgack,
+  // a_intdis, a_hit_recorded, a_capture_event, a_release.
+  always @(*) begin
+    if (fv_live) begin
+      // A recorded monitor-mode hit sets its MON bits and raises freeze_o and
+      // monitor_irq_o on the next clock (a_break_rise_cause keeps it from halting).
+      if (fv_mon_hit_prev_q) begin
+        fv_a_monitor_latency :
+        assert (freeze_o && monitor_irq_o &&
+                (hc_mon_event_o & fv_mon_hits_prev_q) == fv_mon_hits_prev_q);
+      end
+      // A write of ones clears its bits unless their event lands on the same edge.
+      fv_a_wp_cause_clear :
+      assert ((hc_wp_cause_o & fv_wp_clr_prev_q & ~fv_halt_hits_prev_q) == {NUM_WP{1'b0}});
+      fv_a_mon_clear :
+      assert ((hc_mon_event_o & fv_mon_clr_prev_q & ~fv_mon_hits_prev_q) == {NUM_WP{1'b0}});
+      // WP and MON bits are set only by a recorded hit of their mode.
+      fv_a_wp_cause_set_by_hit :
+      assert ((hc_wp_cause_o & ~fv_wp_cause_prev_q & ~fv_halt_hits_prev_q) == {NUM_WP{1'b0}});
+      fv_a_mon_set_by_hit :
+      assert ((hc_mon_event_o & ~fv_mon_prev_q & ~fv_mon_hits_prev_q) == {NUM_WP{1'b0}});
+      // REQ is set on the edge a DBGRQ of 1 lands, rises only then, and a write of one
+      // clears it once DBGRQ is 0.
+      if (fv_dbgrq_prev_q) begin
+        fv_a_req_set : assert (hc_req_cause_o);
+      end
+      if (hc_req_cause_o && !fv_req_cause_prev_q) begin
+        fv_a_req_rise_cause : assert (fv_dbgrq_prev_q);
+      end
+      if (fv_req_clr_prev_q && !fv_dbgrq_prev_q) begin
+        fv_a_req_clear : assert (!hc_req_cause_o);
+      end
+      // Outputs: halted, freeze, monitor IRQ, DBGACK and INTDIS from the state after
+      // the edge and the control value that landed on it.
+      fv_a_halted_out : assert (hc_halted_o == fv_halted);
+      fv_a_freeze : assert (freeze_o == (fv_halted || (|hc_mon_event_o)));
+      fv_a_monitor_irq : assert (monitor_irq_o == (|hc_mon_event_o));
+      fv_a_dbgack : assert (dbgack_o == (fv_halted || fv_dbgack_prev_q));
+      fv_a_intdis : assert (intdis_o == (fv_intdis_prev_q || fv_halted));
+      // Capture interface: the recorded hits, an event, and release (no cause or MON
+      // bit after the edge).
+      fv_a_hit_recorded : assert (hc_hit_o == fv_recorded);
+      fv_a_capture_event : assert (hc_capture_o == (|fv_recorded));
+      fv_a_release : assert (fv_release_prev_q == (!fv_halted && hc_mon_event_o == {NUM_WP{1'b0}}));
+    end
+  end
+
+  // Reachability: a halt by a hit, a halt by DBGRQ, a resume, a hit while halted, a
+  // monitor event, and a monitor hit on the edge that clears its MON bit.
   always @(*) begin
     fv_c_hit_halt : cover (fv_live && break_o && !fv_break_prev_q && fv_halt_hit_prev_q);
     fv_c_dbgrq_halt : cover (fv_live && break_o && !fv_break_prev_q && !fv_halt_hit_prev_q);
     fv_c_resume : cover (fv_live && !break_o && fv_break_prev_q);
     fv_c_hit_while_halted : cover (fv_live && break_o && (|wp_hit_s1_i));
+    fv_c_monitor_event : cover (fv_live && monitor_irq_o && !break_o);
+    fv_c_mon_event_beats_clear :
+    cover (fv_live && ((fv_mon_clr_prev_q & fv_mon_hits_prev_q) != {NUM_WP{1'b0}}));
   end
 
 endmodule
