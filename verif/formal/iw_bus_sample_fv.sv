@@ -68,8 +68,9 @@ module iw_bus_sample_fv #(
     end
   end
 
-  // Concurrent twins in iw_bus_sample_chk: a_valid_reset, a_valid_follows,
-  // a_addr_follows, a_data_follows, a_ctrl_follows, a_extern_follows.
+  // Concurrent twins in iw_bus_sample_chk: a_valid_reset (on the edge after one that
+  // finds rst_ni low), a_valid_follows, a_addr_follows, a_data_follows, a_ctrl_follows,
+  // a_extern_follows (these four out of reset only).
   always @(*) begin
     if (fv_started_q) begin
       // valid resets to 0: it is 0 while rst_ni is low.

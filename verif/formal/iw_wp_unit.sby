@@ -1,8 +1,10 @@
-# iw_wp_unit at the default widths: unbounded proof (abc pdr, every failing assertion
-# reported) and reachability of its covers.
+# iw_wp_unit at the default widths and at narrow ones (ADDR_W 12, DATA_W 7): unbounded
+# proof (abc pdr, every failing assertion reported) and reachability of its covers.
 [tasks]
-prove
-cover
+prove: prove wide
+cover: cover wide
+prove_narrow: prove narrow
+cover_narrow: cover narrow
 
 [options]
 prove: mode prove
@@ -14,7 +16,8 @@ prove: abc --keep-going pdr
 cover: smtbmc yices
 
 [script]
-read_slang --std 1800-2017 -I . iw_wp_unit.v iw_wp_unit_fv.sv --top iw_wp_unit_fv
+wide: read_slang --std 1800-2017 -I . iw_wp_unit.v iw_wp_unit_fv.sv --top iw_wp_unit_fv
+narrow: read_slang --std 1800-2017 -I . -G ADDR_W=12 -G DATA_W=7 iw_wp_unit.v iw_wp_unit_fv.sv --top iw_wp_unit_fv
 prep -top iw_wp_unit_fv
 
 [files]
