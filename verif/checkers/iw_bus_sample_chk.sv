@@ -35,9 +35,11 @@ module iw_bus_sample_chk #(
     end
   end
 
-  // valid is 0 while rst_ni is low.
+  // valid is 0 after an edge that finds rst_ni low. (Checked on the next edge: a flop
+  // whose reset has been low since time 0 holds its random initial value in simulation
+  // until its first clock edge, as no reset edge ever came.)
   a_valid_reset :
-  assert property (!rst_ni |-> !bs_valid_s1_o);
+  assert property (!rst_ni |=> !bs_valid_s1_o);
 
   // Out of reset, valid is the input at the previous edge.
   a_valid_follows :

@@ -41,8 +41,17 @@ module iw_spi_shift_chk (
   always @(negedge spi_sclk_i) begin
     chk_fall_num_q <= chk_release_num_q;
   end
-  wire chk_fall_same_frame = chk_fall_num_q == chk_release_num_q;
-  wire chk_fall_off = !spi_frame_rst_ni || !chk_fall_same_frame;
+  wire        chk_fall_same_frame = chk_fall_num_q == chk_release_num_q;
+  wire        chk_fall_off = !spi_frame_rst_ni || !chk_fall_same_frame;
+
+  // A release that follows an assertion of the frame reset: the release number at the
+  // last assertion equals the current one. A rising edge of the reset out of the random
+  // initial state, with no assertion before it, is not a release of a reset.
+  reg  [31:0] chk_assert_num_q;
+  always @(negedge spi_frame_rst_ni) begin
+    chk_assert_num_q <= chk_release_num_q;
+  end
+  wire chk_real_release = chk_assert_num_q == chk_release_num_q;
 
   // Expected MISO from the count: in mode 0, before each rising edge, as many falling
   // edges as rising edges have passed since the frame state was cleared.
@@ -116,9 +125,9 @@ module iw_spi_shift_chk (
   ));
   // The frame reset clears count and index: both read 0 as it is released.
   a_frame_reset_clears_count :
-  assert property (@(posedge spi_frame_rst_ni) ss_count_o == 6'd0);
+  assert property (@(posedge spi_frame_rst_ni) chk_real_release |-> ss_count_o == 6'd0);
   a_frame_reset_clears_index :
-  assert property (@(posedge spi_frame_rst_ni) ss_index_q == 6'd0);
+  assert property (@(posedge spi_frame_rst_ni) chk_real_release |-> ss_index_q == 6'd0);
   a_miso_enable :
   assert property (@(posedge spi_sclk_i) spi_miso_oe_o == !spi_cs_ni);
   a_response_static_in_frame :

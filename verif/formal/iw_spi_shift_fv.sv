@@ -84,7 +84,7 @@ module iw_spi_shift_fv (
   end
 
   // Concurrent twins in iw_spi_shift_chk: a_count_never_above_max, a_index_never_above_frame,
-  // a_frame_reset_clears_count, _index (sampled at the release), a_miso_enable,
+  // a_frame_reset_clears_count, _index (sampled as a reset is released), a_miso_enable,
   // a_miso_bit, a_count_step, a_shift_msb_first, a_index_step,
   // a_count_still_while_deselected, a_index_still_while_deselected and
   // a_frame_still_while_deselected. They sample SCLK edges, so the three "held"
