@@ -150,10 +150,13 @@ sta:
 
 # ---- formal --------------------------------------------------------------------------
 # SymbiYosys proofs of the units' key control properties: verif/formal/iw_UNIT.sby holds
-# a prove task (unbounded) and a cover task per unit, iw_tap_regs also a reach task.
+# a prove task (unbounded) and a cover task per unit (iw_dbg_regs and iw_halt_ctrl one
+# of each per NUM_WP 1, 2 and 3, iw_wp_unit and iw_bus_sample per set of widths),
+# iw_tap_regs also a reach task.
 # verif/formal/run-formal fails unless every proof is PROVED and every cover or reach
 # target is reached; work folders and logs are in $(BUILD)/formal.
-FORMAL_UNITS := tap_fsm tap_regs jchan_tck jchan_sys host_arb halt_ctrl spi_port
+FORMAL_UNITS := tap_fsm tap_regs jchan_tck jchan_sys host_arb halt_ctrl spi_port spi_shift \
+                dbg_regs wp_unit mailbox bus_sample
 
 .PHONY: formal
 formal:

@@ -41,6 +41,13 @@ Known weaknesses
 - ``rtl/iw_spi_port.v``: the arm for a valid commit answered by neither grant nor
   refuse is never reached; the arbiter always answers (checked by the arbiter's
   ``a_request_answered``). It is counted as missed by ``make coverage``, not waived.
+- ``make formal`` proves ``iw_spi_shift`` under the master's promise of no SCLK edge
+  while CS_n is high (an assumption in its wrapper); what the unit does with such
+  edges (another slave's traffic) is checked only in simulation, by the checker's
+  deselected-hold assertions in the ``spi`` runs with foreign SCLK.
+- ``make formal`` proves ``iw_wp_unit`` and ``iw_bus_sample`` at the default widths
+  and at ADDR_W = 12, DATA_W = 7, and ``iw_dbg_regs`` at the default widths only;
+  CTRL_W is 5 in every task (the watchpoint wrapper compares C[4:0]).
 
 - Mutant m30 of ``verif/mutants.tsv`` (the arbiter's idle write-data default) is
   proved equivalent at the top-level pins by eqy for the default parameters only;
@@ -53,8 +60,5 @@ Not yet built
 - sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
   not of the long random tests; its jtag decoder takes an extra bit from a scan that
   passes through Pause-DR, so that test does not pause.
-- ``make formal`` has no tasks for ``iw_spi_shift``, ``iw_dbg_regs``,
-  ``iw_wp_unit``, ``iw_bus_sample`` and ``iw_mailbox``; ``iw_halt_ctrl`` is proved at
-  NUM_WP=2 only.
 - ``make coverage``, ``make formal``, ``make mutants``, ``make sta`` and
   ``make pnr`` are not part of ``.ci/run``.
