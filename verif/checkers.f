@@ -9,3 +9,4 @@ verif/checkers/iw_dbg_regs_chk.sv
 verif/checkers/iw_wp_unit_chk.sv
 verif/checkers/iw_halt_ctrl_chk.sv
 verif/checkers/iw_mailbox_chk.sv
+verif/checkers/imp_watch_chk.sv

@@ -24,6 +24,24 @@ module iw_halt_ctrl_chk #(
     input wire              hc_release_o,
     input wire [NUM_WP-1:0] hc_hit_o
 );
+
+  // A reset with no clock edge inside it (rst_ni pulsed in scan test mode) leaves $past,
+  // $rose and $stable at values sampled before it, so the first rising clk_i edge after
+  // such a reset (or after one before any clock edge) is not checked; a reset that spans
+  // a rising edge disables nothing more.
+  reg chk_reset_tgl_q;
+  reg chk_clocked_tgl_q;
+  initial begin
+    chk_reset_tgl_q   = 1'b0;
+    chk_clocked_tgl_q = 1'b0;
+  end
+  always @(negedge rst_ni) begin
+    chk_reset_tgl_q <= !chk_reset_tgl_q;
+  end
+  always @(posedge clk_i) begin
+    chk_clocked_tgl_q <= chk_reset_tgl_q;
+  end
+  wire chk_unclocked_reset = chk_clocked_tgl_q != chk_reset_tgl_q;
   // The shared include declares every project constant; a checker uses only a few.
   /* verilator lint_off UNUSEDPARAM */
   `include "imp_watch_defs.vh"
@@ -41,81 +59,81 @@ module iw_halt_ctrl_chk #(
   // verilog_format: off
   // break_o rises only on the edge after a recorded halt-mode hit, or with REQ.
   a_break_rise_cause :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       $rose(break_o) |-> $past(|chk_halt_hits) || hc_req_cause_o);
   // A recorded halt-mode hit halts on the next edge with its cause bits: latency 1.
   a_break_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |chk_halt_hits |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) |chk_halt_hits |=>
       break_o && (hc_wp_cause_o & $past(chk_halt_hits)) == $past(chk_halt_hits));
   // A recorded monitor-mode hit freezes and interrupts on the next edge, without a halt.
   a_monitor_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |chk_mon_hits |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) |chk_mon_hits |=>
       freeze_o && monitor_irq_o && (hc_mon_event_o & $past(chk_mon_hits)) == $past(chk_mon_hits));
 
   // Cause and MON bits never clear without their clear strobe.
   a_wp_cause_no_spurious_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       1'b1 |=> (~hc_wp_cause_o & $past(hc_wp_cause_o & ~dr_wp_cause_clr_i)) == '0);
   a_mon_no_spurious_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       1'b1 |=> (~hc_mon_event_o & $past(hc_mon_event_o & ~dr_mon_clr_i)) == '0);
   a_req_no_spurious_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       $fell(hc_req_cause_o) |-> $past(dr_req_cause_clr_i));
   // A clear strobe clears its bit unless a set lands on the same edge.
   a_wp_cause_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       1'b1 |=> (hc_wp_cause_o & $past(dr_wp_cause_clr_i & ~chk_halt_hits)) == '0);
   a_mon_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       1'b1 |=> (hc_mon_event_o & $past(dr_mon_clr_i & ~chk_mon_hits)) == '0);
   a_req_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       dr_req_cause_clr_i && !dr_ctrl_d_i[IW_CTRL_DBGRQ] |=> !hc_req_cause_o);
 
   // Bits are set only by the event of their kind; while halted no hit sets anything.
   a_wp_cause_set_by_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       1'b1 |=> (hc_wp_cause_o & ~$past(hc_wp_cause_o) & ~$past(chk_halt_hits)) == '0);
   a_mon_set_by_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       1'b1 |=> (hc_mon_event_o & ~$past(hc_mon_event_o) & ~$past(chk_mon_hits)) == '0);
   a_no_set_while_halted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_halted |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) chk_halted |=>
       (hc_wp_cause_o & ~$past(hc_wp_cause_o)) == '0 &&
       (hc_mon_event_o & ~$past(hc_mon_event_o)) == '0);
   // REQ is set on the edge the DBGRQ write lands and only then.
   a_req_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       dr_ctrl_d_i[IW_CTRL_DBGRQ] |=> hc_req_cause_o);
   a_req_rise_cause :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       $rose(hc_req_cause_o) |-> $past(dr_ctrl_d_i[IW_CTRL_DBGRQ]));
 
   // Output relations, every cycle.
   a_break_is_halted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       break_o == chk_halted && hc_halted_o == chk_halted);
   a_freeze :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       freeze_o == (chk_halted || (|hc_mon_event_o)));
   a_monitor_irq :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       monitor_irq_o == (|hc_mon_event_o));
   a_dbgack :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       1'b1 |=> dbgack_o == (chk_halted || $past(dr_ctrl_d_i[IW_CTRL_DBGACK])));
   a_intdis :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       1'b1 |=> intdis_o == ($past(dr_ctrl_d_i[IW_CTRL_INTDIS]) || chk_halted));
 
   // Capture interface: the recorded hits, an event, and the release after this edge.
   a_hit_recorded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hc_hit_o == chk_recorded);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) hc_hit_o == chk_recorded);
   a_capture_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hc_capture_o == (|chk_recorded));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) hc_capture_o == (|chk_recorded));
   a_release :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       1'b1 |=> $past(hc_release_o) == (!chk_halted && hc_mon_event_o == '0));
 
   // verilog_format: on

@@ -18,6 +18,30 @@ module iw_jchan_tck_chk (
     input wire        jc_pend_len_q,
     input wire        jc_pend_ovr_q
 );
+
+  // A channel reset with no TCK edge inside it (rst_ni pulsed in scan test mode) leaves
+  // $past, $rose and $stable at values sampled before it, so the first TCK edge of each
+  // kind after such a reset is not checked; a reset that spans edges of both kinds, as
+  // its reset synchronizer makes it in function, disables nothing more.
+  reg chk_reset_tgl_q;
+  reg chk_rise_tgl_q;
+  reg chk_fall_tgl_q;
+  initial begin
+    chk_reset_tgl_q = 1'b0;
+    chk_rise_tgl_q  = 1'b0;
+    chk_fall_tgl_q  = 1'b0;
+  end
+  always @(negedge jc_rst_n) begin
+    chk_reset_tgl_q <= !chk_reset_tgl_q;
+  end
+  always @(posedge tck_i) begin
+    chk_rise_tgl_q <= chk_reset_tgl_q;
+  end
+  always @(negedge tck_i) begin
+    chk_fall_tgl_q <= chk_reset_tgl_q;
+  end
+  wire chk_unclocked_rise = chk_rise_tgl_q != chk_reset_tgl_q;
+  wire chk_unclocked_fall = chk_fall_tgl_q != chk_reset_tgl_q;
   `include "imp_watch_defs.vh"
 
   wire [         IW_REC_W-1:0] chk_record = jc_payload_o[IW_REC_W-1:0];
@@ -68,11 +92,15 @@ module iw_jchan_tck_chk (
   // Sampled on rising TCK, req (a falling-edge flop) shows the value the falling edge
   // before wrote, and ack_sync the value that edge saw.
   a_req_rise_needs_ack_low :
-  assert property (@(posedge tck_i) disable iff (!jc_rst_n) $rose(jc_req_o) |-> !jc_ack_sync);
+  assert property (@(posedge tck_i) disable iff (!jc_rst_n || chk_unclocked_rise) $rose(
+      jc_req_o
+  ) |-> !jc_ack_sync);
   a_req_fall_needs_ack_seen :
-  assert property (@(posedge tck_i) disable iff (!jc_rst_n) $fell(jc_req_o) |-> jc_ack_sync);
+  assert property (@(posedge tck_i) disable iff (!jc_rst_n || chk_unclocked_rise) $fell(
+      jc_req_o
+  ) |-> jc_ack_sync);
   a_payload_stable_while_req :
-  assert property (@(posedge tck_i) disable iff (!jc_rst_n) jc_req_o && $past(
+  assert property (@(posedge tck_i) disable iff (!jc_rst_n || chk_unclocked_rise) jc_req_o && $past(
       jc_req_o
   ) |-> $stable(
       jc_payload_o
@@ -81,13 +109,13 @@ module iw_jchan_tck_chk (
   // the record is loaded there from the TAP's shift register when req was low, and
   // frozen when it was high, whatever ack_sync shows.
   a_record_loaded_while_req_low :
-  assert property (@(posedge tck_i) disable iff (!jc_rst_n) $past(
+  assert property (@(posedge tck_i) disable iff (!jc_rst_n || chk_unclocked_rise) $past(
       !jc_req_o
   ) |-> chk_record == $past(
       tr_record_i
   ));
   a_record_frozen_while_req_high :
-  assert property (@(posedge tck_i) disable iff (!jc_rst_n) $past(
+  assert property (@(posedge tck_i) disable iff (!jc_rst_n || chk_unclocked_rise) $past(
       jc_req_o
   ) |-> $stable(
       chk_record
@@ -95,7 +123,7 @@ module iw_jchan_tck_chk (
   // The event bits have no reset, so a launch decode during channel reset may write
   // them; the check starts one edge after the release.
   a_events_written_only_at_launch :
-  assert property (@(posedge tck_i) disable iff (!jc_rst_n) $past(
+  assert property (@(posedge tck_i) disable iff (!jc_rst_n || chk_unclocked_rise) $past(
       jc_rst_n
   ) && !$stable(
       chk_events
@@ -103,7 +131,7 @@ module iw_jchan_tck_chk (
       jc_req_o
   ));
   a_ready_decode :
-  assert property (@(posedge tck_i) disable iff (!jc_rst_n)
+  assert property (@(posedge tck_i) disable iff (!jc_rst_n || chk_unclocked_rise)
       jc_ready_o == (!jc_req_o || jc_ack_sync));
   // A scan captured while this half is held in reset is dropped without a flag, so it
   // must capture READY=0.
@@ -112,15 +140,17 @@ module iw_jchan_tck_chk (
 
   // Sampled on falling TCK: the inputs of this edge, then (|=>) what it wrote.
   a_no_launch_in_flight :
-  assert property (@(negedge tck_i) disable iff (!jc_rst_n) jc_in_flight |=> !$rose(jc_req_o));
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n || chk_unclocked_fall) jc_in_flight |=> !$rose(
+      jc_req_o
+  ));
   a_launch_when_free :
-  assert property (@(negedge tck_i) disable iff (!jc_rst_n) chk_taken |=> $rose(
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n || chk_unclocked_fall) chk_taken |=> $rose(
       jc_req_o
   ) && jc_payload_o[IW_PAY_ACCESS_BIT] && chk_record == $past(
       chk_record_at_rise_q
   ));
   a_access_only_from_launch :
-  assert property (@(negedge tck_i) disable iff (!jc_rst_n) $rose(
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n || chk_unclocked_fall) $rose(
       jc_req_o
   ) && jc_payload_o[IW_PAY_ACCESS_BIT] |-> $past(
       tr_launch_i
@@ -130,23 +160,23 @@ module iw_jchan_tck_chk (
   // so none can occupy the channel at the Update-DR of a scan that captured READY=1.
   wire chk_update = tr_launch_i || tr_overrun_i || tr_len_err_i;
   a_no_event_only_launch_in_window :
-  assert property (@(negedge tck_i) disable iff (!jc_rst_n) tr_window_i && !chk_update |=> !($rose(
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n || chk_unclocked_fall) tr_window_i && !chk_update |=> !($rose(
       jc_req_o
   ) && !jc_payload_o[IW_PAY_ACCESS_BIT]));
   // With the channel free and the window closed, pending events leave on this edge;
   // so do the events of an Update-DR with no access.
   a_events_leave_when_window_closed :
-  assert property (@(negedge tck_i) disable iff (!jc_rst_n)
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n || chk_unclocked_fall)
       !jc_in_flight && !tr_window_i && (jc_pend_len_q || jc_pend_ovr_q) |=> $rose(
       jc_req_o
   ));
   a_update_events_leave :
-  assert property (@(negedge tck_i) disable iff (!jc_rst_n)
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n || chk_unclocked_fall)
       !jc_in_flight && (tr_len_err_i || (tr_overrun_i && !chk_dropped_q)) |=> $rose(
       jc_req_o
   ));
   a_len_event_kept :
-  assert property (@(negedge tck_i) disable iff (!jc_rst_n)
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n || chk_unclocked_fall)
       tr_len_err_i || jc_pend_len_q |=> jc_pend_len_q ||
       ($rose(
       jc_req_o
@@ -154,21 +184,21 @@ module iw_jchan_tck_chk (
   // The first drop after an access (or after reset) raises an overrun event, which is
   // held until a request carries it.
   a_overrun_event_kept :
-  assert property (@(negedge tck_i) disable iff (!jc_rst_n)
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n || chk_unclocked_fall)
       (chk_drop && !chk_dropped_q) || jc_pend_ovr_q |=> jc_pend_ovr_q ||
       ($rose(
       jc_req_o
   ) && jc_payload_o[IW_PAY_OVERRUN_BIT]));
   // Further drops before the next access raise none, and nothing but a drop raises one.
   a_overrun_once_per_run :
-  assert property (@(negedge tck_i) disable iff (!jc_rst_n)
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n || chk_unclocked_fall)
       !jc_pend_ovr_q && !(chk_drop && !chk_dropped_q) |=> !jc_pend_ovr_q && !($rose(
       jc_req_o
   ) && jc_payload_o[IW_PAY_OVERRUN_BIT]));
   // Seen on the requests: at most one carries OVERRUN between two access requests
   // (an access request may carry the event of the run before it).
   a_overrun_sent_once_between_accesses :
-  assert property (@(negedge tck_i) disable iff (!jc_rst_n)
+  assert property (@(negedge tck_i) disable iff (!jc_rst_n || chk_unclocked_fall)
       chk_new_req && jc_payload_o[IW_PAY_OVERRUN_BIT] |-> !chk_ovr_sent_q);
 
 endmodule

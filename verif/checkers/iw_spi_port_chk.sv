@@ -1,10 +1,11 @@
 // imp-watch SPI port checker: one commit per CS_n rise, access only for a valid frame,
 // the response written only on a commit and with the right flags, and the frame reset
-// asserted after a commit and released only with CS_n seen high, bound into every
-// iw_spi_port.
+// asserted after a commit and released only with CS_n seen high (in scan test mode it
+// is rst_ni itself), bound into every iw_spi_port.
 module iw_spi_port_chk (
     input wire        clk_i,
     input wire        rst_ni,
+    input wire        test_mode_i,
     input wire [39:0] ss_frame_i,
     input wire [ 5:0] ss_count_i,
     input wire        ha_spi_grant_i,
@@ -18,6 +19,24 @@ module iw_spi_port_chk (
     input wire        sp_cs_sync,
     input wire        sp_cs_prev_q
 );
+
+  // A reset with no clock edge inside it (rst_ni pulsed in scan test mode) leaves $past,
+  // $rose and $stable at values sampled before it, so the first rising clk_i edge after
+  // such a reset (or after one before any clock edge) is not checked; a reset that spans
+  // a rising edge disables nothing more.
+  reg chk_reset_tgl_q;
+  reg chk_clocked_tgl_q;
+  initial begin
+    chk_reset_tgl_q   = 1'b0;
+    chk_clocked_tgl_q = 1'b0;
+  end
+  always @(negedge rst_ni) begin
+    chk_reset_tgl_q <= !chk_reset_tgl_q;
+  end
+  always @(posedge clk_i) begin
+    chk_clocked_tgl_q <= chk_reset_tgl_q;
+  end
+  wire chk_unclocked_reset = chk_clocked_tgl_q != chk_reset_tgl_q;
   `include "imp_watch_defs.vh"
 
   localparam [5:0] CHK_FULL = IW_SPI_FRAME_W[5:0];
@@ -60,24 +79,28 @@ module iw_spi_port_chk (
   end
 
   a_commit_only_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sp_req_o |-> chk_rise && chk_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) sp_req_o |-> chk_rise && chk_valid);
   a_error_only_invalid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       sp_frame_err_o |-> chk_rise && !chk_valid);
   a_every_rise_committed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_rise |-> chk_commit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) chk_rise |-> chk_commit);
   a_one_commit_per_frame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_commit |-> !chk_committed_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) chk_commit |-> !chk_committed_q);
   a_response_only_on_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(sp_rsp_o) |-> $past(chk_commit));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) !$stable(
+      sp_rsp_o
+  ) |-> $past(
+      chk_commit
+  ));
   a_response_error :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       sp_frame_err_o |=> sp_rsp_o == (40'd1 << IW_SPI_RSP_ERROR_BIT));
   a_response_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       sp_req_o && !ha_spi_grant_i |=> sp_rsp_o == (40'd1 << IW_SPI_RSP_BUSY_BIT));
   a_response_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       sp_req_o && ha_spi_grant_i |=> sp_rsp_o == {3'b001, $past(
       sp_addr_o
   ), ($past(
@@ -87,14 +110,17 @@ module iw_spi_port_chk (
   ))});
   // The frame reset falls only on the edge after a commit seen with the synchronized
   // CS_n high, and always does; it is held through system reset.
+  // The functional frame reset, below, is replaced by rst_ni in scan test mode.
+  a_frame_reset_is_rst_in_test_mode :
+  assert property (@(posedge clk_i) test_mode_i |-> spi_frame_rst_no == rst_ni);
   a_frame_reset_after_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset || test_mode_i) $fell(
       spi_frame_rst_no
   ) |-> $past(
       chk_commit && sp_cs_sync, 2
   ));
   a_frame_reset_follows_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_commit |-> ##2 !spi_frame_rst_no);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset || test_mode_i) chk_commit |-> ##2 !spi_frame_rst_no);
   a_frame_reset_in_reset :
   assert property (@(posedge clk_i) !rst_ni && chk_reset_clocked_q |-> !spi_frame_rst_no);
   // It is released only on an edge that sees CS_n high, so after system reset it is
@@ -102,13 +128,13 @@ module iw_spi_port_chk (
   // edge that asserts it, so it lasts one clock when CS_n stays high for the
   // specification's minimum.
   a_frame_reset_release_cs_high :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset || test_mode_i) $rose(
       spi_frame_rst_no
   ) |-> $past(
       chk_cs_seen_high
   ));
   a_frame_reset_one_clock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_cs_seen_high && !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset || test_mode_i) chk_cs_seen_high && !$past(
       chk_commit
   ) |=> spi_frame_rst_no);
 

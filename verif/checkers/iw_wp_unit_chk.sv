@@ -27,6 +27,24 @@ module iw_wp_unit_chk #(
     input wire [       5:0] wp_ctrl_value_q,
     input wire [       5:0] wp_ctrl_mask_q
 );
+
+  // A reset with no clock edge inside it (rst_ni pulsed in scan test mode) leaves $past,
+  // $rose and $stable at values sampled before it, so the first rising clk_i edge after
+  // such a reset (or after one before any clock edge) is not checked; a reset that spans
+  // a rising edge disables nothing more.
+  reg chk_reset_tgl_q;
+  reg chk_clocked_tgl_q;
+  initial begin
+    chk_reset_tgl_q   = 1'b0;
+    chk_clocked_tgl_q = 1'b0;
+  end
+  always @(negedge rst_ni) begin
+    chk_reset_tgl_q <= !chk_reset_tgl_q;
+  end
+  always @(posedge clk_i) begin
+    chk_clocked_tgl_q <= chk_reset_tgl_q;
+  end
+  wire chk_unclocked_reset = chk_clocked_tgl_q != chk_reset_tgl_q;
   // The shared include declares every project constant; a checker uses only a few.
   /* verilator lint_off UNUSEDPARAM */
   `include "imp_watch_defs.vh"
@@ -49,57 +67,57 @@ module iw_wp_unit_chk #(
   // verilog_format: off
   // A disabled watchpoint, a set DISABLE bit or an empty bus slot never hits.
   a_no_hit_disabled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !wp_enable_q |-> !wp_hit_s1_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) !wp_enable_q |-> !wp_hit_s1_o);
   a_no_hit_global_disable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_disable_i |-> !wp_hit_s1_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) dr_disable_i |-> !wp_hit_s1_o);
   a_no_hit_without_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !bs_valid_s1_i |-> !wp_hit_s1_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) !bs_valid_s1_i |-> !wp_hit_s1_o);
   a_hit_rule :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wp_hit_s1_o == chk_rule_hit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) wp_hit_s1_o == chk_rule_hit);
 
   // Each register takes the written value on the write edge and holds otherwise.
   a_load_addr_value :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_addr_value_q == (
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) 1'b1 |=> wp_addr_value_q == (
       $past(chk_wr(IW_WPR_ADDR_VALUE)) ? $past(dr_wp_wdata_i[ADDR_W-1:0]) : $past(wp_addr_value_q)));
   a_load_addr_mask :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_addr_mask_q == (
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) 1'b1 |=> wp_addr_mask_q == (
       $past(chk_wr(IW_WPR_ADDR_MASK)) ? $past(dr_wp_wdata_i[ADDR_W-1:0]) : $past(wp_addr_mask_q)));
   a_load_data_value :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_data_value_q == (
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) 1'b1 |=> wp_data_value_q == (
       $past(chk_wr(IW_WPR_DATA_VALUE)) ? $past(dr_wp_wdata_i[DATA_W-1:0]) : $past(wp_data_value_q)));
   a_load_data_mask :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_data_mask_q == (
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) 1'b1 |=> wp_data_mask_q == (
       $past(chk_wr(IW_WPR_DATA_MASK)) ? $past(dr_wp_wdata_i[DATA_W-1:0]) : $past(wp_data_mask_q)));
   a_load_ctrl_value :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> {wp_enable_q, wp_ctrl_value_q}
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) 1'b1 |=> {wp_enable_q, wp_ctrl_value_q}
       == ($past(chk_wr(IW_WPR_CTRL_VALUE)) ?
       {$past(dr_wp_wdata_i[IW_WPC_ENABLE]), $past(dr_wp_wdata_i[IW_WPC_CMP_W-1:0])} :
       $past({wp_enable_q, wp_ctrl_value_q})));
   a_load_ctrl_mask :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_ctrl_mask_q == (
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) 1'b1 |=> wp_ctrl_mask_q == (
       $past(chk_wr(IW_WPR_CTRL_MASK)) ? $past(dr_wp_wdata_i[IW_WPC_CMP_W-1:0]) : $past(wp_ctrl_mask_q)));
 
   // Read map: the selected register zero-extended; RANGE, CHAIN and indices 6, 7 read 0.
   a_read_addr_value :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       dr_wp_sel_i == IW_WPR_ADDR_VALUE |-> wp_rdata_o == 32'(wp_addr_value_q));
   a_read_addr_mask :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       dr_wp_sel_i == IW_WPR_ADDR_MASK |-> wp_rdata_o == 32'(wp_addr_mask_q));
   a_read_data_value :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       dr_wp_sel_i == IW_WPR_DATA_VALUE |-> wp_rdata_o == 32'(wp_data_value_q));
   a_read_data_mask :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       dr_wp_sel_i == IW_WPR_DATA_MASK |-> wp_rdata_o == 32'(wp_data_mask_q));
   a_read_ctrl_value :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dr_wp_sel_i == IW_WPR_CTRL_VALUE |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset) dr_wp_sel_i == IW_WPR_CTRL_VALUE |->
       wp_rdata_o == ((32'(wp_enable_q) << IW_WPC_ENABLE) | 32'(wp_ctrl_value_q)));
   a_read_ctrl_mask :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       dr_wp_sel_i == IW_WPR_CTRL_MASK |-> wp_rdata_o == 32'(wp_ctrl_mask_q));
   a_read_reserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || chk_unclocked_reset)
       dr_wp_sel_i > IW_WPR_CTRL_MASK |-> wp_rdata_o == '0);
 
   // verilog_format: on
