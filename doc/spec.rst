@@ -761,5 +761,6 @@ monitor_event                  a monitor-mode hit, freeze and IRQ, and their rel
 capture_held                   a second event while the capture is held
 mbox_{overflow,empty_read}     each mailbox flag
 rst_mid_traffic                rst_ni asserted with JTAG and SPI requests in flight
+scan_test_reset                scan-mode rst_ni pulse, no clock edge: from random state, in traffic
 clock_ratio_{10,1,0.25}        system clock 10x, 1x and 0.25x TCK
 ============================== ==================================================================

@@ -70,7 +70,10 @@ enum WindowOverlap { kClear, kMaybe, kOverlap };
 
 class Harness {
  public:
-  Harness(int argc, char** argv, const std::string& name)
+  // With scan_power_up the pins start with test_mode_i = 1, rst_ni and TRST_n high, every
+  // flop at its random initial value and no clock edge yet: the test pulses rst_ni itself
+  // (scan_pulse), then calls scan_power_up_tap.
+  Harness(int argc, char** argv, const std::string& name, bool scan_power_up = false)
       : ctx_(new VerilatedContext),
         args(argc, argv),
         rng(args.num("seed", 1)),
@@ -96,7 +99,10 @@ class Harness {
     jtag.on_trst = [this]() { close_window(); };
     spi.on_cs_fall = [this](const iw::SpiDriver::Frame& f) { on_cs_fall(f); };
     spi.on_cs_rise = [this](const iw::SpiDriver::Frame& f) { on_cs_rise(f); };
-    power_up();
+    if (scan_power_up)
+      power_up_scan();
+    else
+      power_up();
   }
   ~Harness() {
     top_->final();
@@ -209,6 +215,47 @@ class Harness {
       set_rst(false);
       timers.after(hold_ps, [this] { set_rst(true); });
     });
+  }
+
+  // ---- Scan test mode ----------------------------------------------------------------
+  // test_mode_i is static: it is changed only while rst_ni is low. With it at 1 the
+  // block's own resets are rst_ni itself, so a reset takes effect and ends with no clock
+  // edge, and the harness releases its bookkeeping with rst_ni.
+  bool test_mode() const { return test_mode_; }
+  void set_test_mode(bool on) {
+    if (rst_n_) chk.fail("test_mode_i changed by the test while rst_ni is high");
+    test_mode_ = on;
+    top_->test_mode_i = on;
+    top_->eval();
+  }
+  // rst_ni low and high again at this instant, with no edge of any clock in between;
+  // check(false) runs with rst_ni low, check(true) after its rise.
+  void scan_pulse(const std::function<void(bool released)>& check) {
+    if (!test_mode_) chk.fail("scan_pulse outside scan test mode");
+    set_rst(false);
+    check(false);
+    set_rst(true);
+    check(true);
+  }
+  // The TAP's power-up after a scan power-up: TRST_n pulsed with TCK stopped and TMS
+  // high, then a few system clocks.
+  void scan_power_up_tap() {
+    jtag.force_trst(false);
+    apply_async_pins();
+    timers.after(rng.range(6000, 30000), [this] {
+      jtag.force_trst(true);
+      jtag.pin_change_ = true;
+    });
+    run_until([&] { return top_->trst_ni; }, 1000, "TRST_n release");
+    run_cycles(4);
+  }
+  // rst_ni low now; test_mode_i set to mode while it is low; rst_ni released after
+  // hold_ps and the reset run out (two clk_i edges in function).
+  void reset_into_mode(bool mode, uint64_t hold_ps) {
+    set_rst(false);
+    set_test_mode(mode);
+    reset_pulse_release_after(hold_ps);
+    run_until([&] { return !in_reset(); }, hold_ps / sched.period(clk_id) + 100, "reset release");
   }
 
   // Prints the measured figures and the verdict; returns the exit code.
@@ -367,6 +414,24 @@ class Harness {
     run_until([&] { return rst_n_ && release_edges_ >= 2 && top_->trst_ni; }, 1000, "power-up reset");
     run_cycles(4);
   }
+  // Scan power-up: pins at their idle levels with test_mode_i = 1 and both resets high,
+  // every flop still at its random initial value.
+  void power_up_scan() {
+    top_->clk_i = 0;
+    top_->rst_ni = 1;
+    top_->test_mode_i = 1;
+    test_mode_ = true;
+    top_->trst_ni = 1;
+    top_->tck_i = 0;
+    top_->tms_i = 1;
+    top_->tdi_i = 0;
+    top_->spi_sclk_i = 0;
+    top_->spi_cs_ni = 1;
+    top_->spi_mosi_i = 0;
+    apply_sys_pins();
+    top_->eval();
+    model = iw::Model(iw::ModelConfig{(int)top_->obs_num_wp_o, 32, 32});
+  }
   void reset_pulse_release_after(uint64_t ps) {
     timers.after(ps, [this] { set_rst(true); });
   }
@@ -388,6 +453,8 @@ class Harness {
       }
       release_edges_ = 0;
       tck_rst_edges_ = 0;
+      // In scan test mode the flops reset at once, clock or no clock.
+      if (test_mode_) model.reset();
       exp_acc_.clear();
       exp_ev_.clear();
       jtag_rsp_ = 0;
@@ -397,20 +464,31 @@ class Harness {
       hs_phase_ = kHsIdle;
       if (spi.in_frame()) {
         // The frame state is cleared and held until CS_n rises: the frame is dropped, and
-        // MISO shows the cleared response from here on.
-        frame_reset_touched_ = true;
+        // MISO shows the cleared response from here on. In scan test mode it is released
+        // with rst_ni and counts again, so only a frame with rising SCLK edges before the
+        // reset ends short.
+        if (!test_mode_ || spi.edges_in_frame() > 0) frame_reset_touched_ = true;
         frame_miso_zero_from_ = std::min(frame_miso_zero_from_, spi.edges_in_frame());
       }
       ++resets_;
     } else {
       rst_rise_ps_ = sched.now();
+      if (test_mode_) {
+        // The derived resets are rst_ni itself: the system side and the channel's TCK
+        // half are out of reset now, with no synchronizer edges.
+        release_edges_ = 2;
+        tck_rst_edges_ = 3;
+        reset_edges_ = std::max<uint64_t>(reset_edges_, 3);
+      }
     }
     apply_async_pins();
   }
   // After a system reset the SCLK frame reset is held until the synchronized CS_n is
   // seen high: a CS_n fall within 8 clocks of the release may come before or after that.
+  // In scan test mode it is rst_ni, released with it: every later CS_n fall is clean.
   bool cs_fall_undecided() const {
-    return rst_n_ && resets_ > 1 && sched.now() <= rst_rise_ps_ + 8 * sched.period(clk_id);
+    return !test_mode_ && rst_n_ && resets_ > 1 &&
+           sched.now() <= rst_rise_ps_ + 8 * sched.period(clk_id);
   }
   void apply_sys_pins() {
     top_->bus_valid_i = bus.valid;
@@ -950,6 +1028,7 @@ class Harness {
   bool trace_ = false;
   bool stopped_ = false;
   bool rst_n_ = true;
+  bool test_mode_ = false;
   int release_edges_ = 0;
   uint64_t reset_edges_ = 0;
   uint64_t resets_ = 0;

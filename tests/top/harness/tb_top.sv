@@ -1,6 +1,7 @@
 // Top-level testbench wrapper: imp_watch with its pins passed through, plus the
 // arbitrated register access and the status event pulses at the register file's port,
-// observed by hierarchical reference so that the C++ scoreboard can align its model.
+// observed by hierarchical reference so that the C++ scoreboard can align its model, and
+// the derived resets and the reset state of both channels, for the scan test mode test.
 module tb_top #(
     parameter integer NUM_WP = 2
 ) (
@@ -44,7 +45,21 @@ module tb_top #(
     output wire              obs_spi_frame_o,
     output wire              obs_spi_busy_o,
     output wire [       1:0] obs_num_wp_o,
-    output wire [       3:0] obs_tap_state_o
+    output wire [       3:0] obs_tap_state_o,
+    // Observation of the derived resets and of the channels' reset state.
+    output wire              obs_sys_rst_n_o,
+    output wire              obs_jc_rst_n_o,
+    output wire              obs_frame_rst_n_o,
+    output wire [       5:0] obs_ss_count_o,
+    output wire [       5:0] obs_ss_index_o,
+    output wire              obs_jc_req_o,
+    output wire              obs_jc_ack_sync_o,
+    output wire [       1:0] obs_jc_pending_o,
+    output wire              obs_jc_ovr_raised_o,
+    output wire              obs_jc_ready_o,
+    output wire              obs_js_ack_o,
+    output wire [      36:0] obs_js_rsp_o,
+    output wire [      39:0] obs_sp_rsp_o
 );
 
   imp_watch #(
@@ -82,16 +97,33 @@ module tb_top #(
       .mbox_c2h_ready_o(mbox_c2h_ready_o)
   );
 
-  assign obs_acc_valid_o    = u_dut.u_dbg_regs.ha_acc_valid_i;
-  assign obs_acc_write_o    = u_dut.u_dbg_regs.ha_acc_write_i;
-  assign obs_acc_addr_o     = u_dut.u_dbg_regs.ha_acc_addr_i;
-  assign obs_acc_wdata_o    = u_dut.u_dbg_regs.ha_acc_wdata_i;
-  assign obs_jtag_len_o     = u_dut.u_dbg_regs.js_len_err_i;
-  assign obs_jtag_overrun_o = u_dut.u_dbg_regs.js_overrun_i;
-  assign obs_spi_frame_o    = u_dut.u_dbg_regs.sp_frame_err_i;
-  assign obs_spi_busy_o     = u_dut.u_dbg_regs.ha_spi_refuse_i;
-  assign obs_num_wp_o       = 2'(NUM_WP);
+  assign obs_acc_valid_o     = u_dut.u_dbg_regs.ha_acc_valid_i;
+  assign obs_acc_write_o     = u_dut.u_dbg_regs.ha_acc_write_i;
+  assign obs_acc_addr_o      = u_dut.u_dbg_regs.ha_acc_addr_i;
+  assign obs_acc_wdata_o     = u_dut.u_dbg_regs.ha_acc_wdata_i;
+  assign obs_jtag_len_o      = u_dut.u_dbg_regs.js_len_err_i;
+  assign obs_jtag_overrun_o  = u_dut.u_dbg_regs.js_overrun_i;
+  assign obs_spi_frame_o     = u_dut.u_dbg_regs.sp_frame_err_i;
+  assign obs_spi_busy_o      = u_dut.u_dbg_regs.ha_spi_refuse_i;
+  assign obs_num_wp_o        = 2'(NUM_WP);
   // For traces only: the TAP state flop, never used for an expected value.
-  assign obs_tap_state_o    = u_dut.u_tap_fsm.tf_state_q;
+  assign obs_tap_state_o     = u_dut.u_tap_fsm.tf_state_q;
+  // The system reset synchronizer's output, the TCK channel's reset and the SPI frame
+  // reset; the SCLK frame state (bit count, MISO bit index); the TCK half of the request
+  // channel (req, ack synchronizer, pending events, overrun-raised flag, READY); the
+  // system half's ack and JTAG response and the SPI response.
+  assign obs_sys_rst_n_o     = u_dut.u_sys_rst_sync.rst_no;
+  assign obs_jc_rst_n_o      = u_dut.u_jchan_tck.jc_rst_n;
+  assign obs_frame_rst_n_o   = u_dut.u_spi_port.spi_frame_rst_no;
+  assign obs_ss_count_o      = u_dut.u_spi_shift.ss_count_q;
+  assign obs_ss_index_o      = u_dut.u_spi_shift.ss_index_q;
+  assign obs_jc_req_o        = u_dut.u_jchan_tck.jc_req_q;
+  assign obs_jc_ack_sync_o   = u_dut.u_jchan_tck.jc_ack_sync;
+  assign obs_jc_pending_o    = {u_dut.u_jchan_tck.jc_pend_ovr_q, u_dut.u_jchan_tck.jc_pend_len_q};
+  assign obs_jc_ovr_raised_o = u_dut.u_jchan_tck.jc_ovr_raised_q;
+  assign obs_jc_ready_o      = u_dut.u_jchan_tck.jc_ready_o;
+  assign obs_js_ack_o        = u_dut.u_jchan_sys.jc_ack_o;
+  assign obs_js_rsp_o        = u_dut.u_jchan_sys.js_rsp_o;
+  assign obs_sp_rsp_o        = u_dut.u_spi_port.sp_rsp_o;
 
 endmodule
