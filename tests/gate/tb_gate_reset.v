@@ -1,7 +1,10 @@
-// Gate-level reset check: the mapped imp-watch netlist starts with every flop unknown,
-// both resets are held low with clk_i and TCK running and SCLK idle, then released;
-// every control output must be known in reset and on every system clock after it, and
-// must show its reset value from the specification.
+// Gate-level reset check from X, with trst_ni driven from a power-on reset ANDed with a
+// TRST_n pin ("Power-up of the TAP"). Scan test mode first: clocks stopped, rst_ni and the
+// power-on reset pulsed with no clock edge, the block out of reset on the first clk_i
+// edge; then, after JTAG writes in scan test mode, a second rst_ni pulse with no clock
+// edge; then function: both resets held low with clk_i and TCK running and SCLK idle,
+// then released. Every control output must be known and at the specification's reset
+// value in and after each reset.
 `timescale 1ns / 1ps
 module tb_gate_reset;
   // Clock periods in ns ("Clocks and resets"); SCLK idles low between frames (mode 0).
@@ -10,17 +13,32 @@ module tb_gate_reset;
   // Control outputs, in the order of gr_name: break_o down to spi_miso_oe_o.
   localparam integer GR_NUM_CTRL = 9;
   // Reset values: halt cause, control and mailbox registers all 0, so only
-  // mbox_c2h_ready_o (NOT C2H_FULL) is 1; the TAP is in Test-Logic-Reset and CS_n is high.
+  // mbox_c2h_ready_o (NOT C2H_FULL) is 1; the TAP is in Test-Logic-Reset or Run-Test/Idle
+  // and CS_n is high.
   localparam [GR_NUM_CTRL-1:0] GR_RESET_VALUE = 9'b000000100;
+  // After control 0x3F (DBGRQ, DBGACK, INTDIS, MON_EN, DISABLE), a host word waiting and a
+  // chip word taken: halted, so break_o, freeze_o, dbgack_o and intdis_o are 1; no MON
+  // bit (DISABLE blocks every hit); H2C_FULL and C2H_FULL set; TAP in Run-Test/Idle.
+  localparam [GR_NUM_CTRL-1:0] GR_LOADED_VALUE = 9'b111101000;
   // System clocks checked after the release: more than two TCK periods.
   localparam integer GR_CHECK_CYCLES = 48;
+  localparam [3:0] GR_IR_SCAN_N = 4'b0010;
+  localparam [3:0] GR_IR_INTEST = 4'b1100;
+  localparam [3:0] GR_SELECT_DEBUG = 4'd2;
+  // Debug chain frames {write, address[4:0], data[31:0]}.
+  localparam [37:0] GR_WRITE_CONTROL = {1'b1, 5'h00, 32'h0000003F};
+  localparam [37:0] GR_WRITE_MAILBOX = {1'b1, 5'h05, 32'h5A5AA5A5};
 
   reg         clk_i;
   reg         rst_ni;
+  reg         test_mode_i;
   reg         tck_i;
   reg         tms_i;
   reg         tdi_i;
-  reg         trst_ni;
+  // TRST_n as the chip makes it: its power-on reset ANDed with the TRST_n pin.
+  reg         gr_por_n;
+  reg         gr_trst_pin_n;
+  wire        trst_ni = gr_por_n & gr_trst_pin_n;
   reg         spi_sclk_i;
   reg         spi_cs_ni;
   reg         spi_mosi_i;
@@ -50,7 +68,7 @@ module tb_gate_reset;
   imp_watch u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .test_mode_i     (1'b0),
+      .test_mode_i     (test_mode_i),
       .tck_i           (tck_i),
       .tms_i           (tms_i),
       .tdi_i           (tdi_i),
@@ -112,10 +130,12 @@ module tb_gate_reset;
   integer gr_unknown;
   integer gr_wrong;
   integer gr_checks;
+  integer gr_clk_edges;
 
-  // Counts each control output that is X or Z, and each known one off its reset value.
-  task gr_check;
-    input [8*16-1:0] phase;
+  // Counts each control output that is X or Z, and each known one off its expected value.
+  task gr_check_value;
+    input [8*32-1:0] phase;
+    input [GR_NUM_CTRL-1:0] expected;
     integer bit_index;
     begin
       gr_checks = gr_checks + 1;
@@ -126,10 +146,10 @@ module tb_gate_reset;
                      gr_ctrl[bit_index], $time);
           end
           gr_unknown = gr_unknown + 1;
-        end else if (gr_ctrl[bit_index] !== GR_RESET_VALUE[bit_index]) begin
+        end else if (gr_ctrl[bit_index] !== expected[bit_index]) begin
           if (gr_wrong < 20) begin
-            $display("FAIL %0s: %0s is %b, reset value %b, at %0t ps", phase, gr_name(bit_index),
-                     gr_ctrl[bit_index], GR_RESET_VALUE[bit_index], $time);
+            $display("FAIL %0s: %0s is %b, expected %b, at %0t ps", phase, gr_name(bit_index),
+                     gr_ctrl[bit_index], expected[bit_index], $time);
           end
           gr_wrong = gr_wrong + 1;
         end
@@ -137,18 +157,100 @@ module tb_gate_reset;
     end
   endtask
 
-  always #(GR_CLK_HALF) clk_i = ~clk_i;
-  always #(GR_TCK_HALF) tck_i = ~tck_i;
+  task gr_check;
+    input [8*32-1:0] phase;
+    begin
+      gr_check_value(phase, GR_RESET_VALUE);
+    end
+  endtask
+
+  // Clocks that can be stopped low: clk_i and TCK toggle only while their run flag is set.
+  reg gr_clk_run;
+  reg gr_tck_run;
+  always #(GR_CLK_HALF) if (gr_clk_run) clk_i = ~clk_i;
+  always #(GR_TCK_HALF) if (gr_tck_run) tck_i = ~tck_i;
+  always @(clk_i or tck_i) gr_clk_edges = gr_clk_edges + 1;
+
+  // One TCK period: TMS and TDI change after the falling edge.
+  task gr_tck_step;
+    input tms;
+    input tdi;
+    begin
+      @(negedge tck_i);
+      tms_i = tms;
+      tdi_i = tdi;
+      @(posedge tck_i);
+    end
+  endtask
+
+  // Shifts length bits from Shift-IR or Shift-DR, bit 0 first, and ends in Exit1.
+  task gr_shift;
+    input integer length;
+    input [37:0] data_in;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < length; bit_index = bit_index + 1) begin
+        gr_tck_step(bit_index == length - 1, data_in[bit_index]);
+      end
+    end
+  endtask
+
+  // From Run-Test/Idle through an IR scan and back, one TCK in Run-Test/Idle.
+  task gr_ir_scan;
+    input [3:0] ir_in;
+    begin
+      gr_tck_step(1'b1, 1'b0);
+      gr_tck_step(1'b1, 1'b0);
+      gr_tck_step(1'b0, 1'b0);
+      gr_tck_step(1'b0, 1'b0);
+      gr_shift(4, {34'h0, ir_in});
+      gr_tck_step(1'b1, 1'b0);
+      gr_tck_step(1'b0, 1'b0);
+    end
+  endtask
+
+  // From Run-Test/Idle through a DR scan and Update-DR back to Run-Test/Idle, then four
+  // TCKs there: the request lands well within them.
+  task gr_dr_scan;
+    input integer length;
+    input [37:0] data_in;
+    begin
+      gr_tck_step(1'b1, 1'b0);
+      gr_tck_step(1'b0, 1'b0);
+      gr_tck_step(1'b0, 1'b0);
+      gr_shift(length, data_in);
+      gr_tck_step(1'b1, 1'b0);
+      gr_tck_step(1'b0, 1'b0);
+      repeat (4) gr_tck_step(1'b0, 1'b0);
+    end
+  endtask
+
+  // Stops clk_i and TCK low, each just after a falling edge.
+  task gr_stop_clocks;
+    begin
+      @(negedge tck_i);
+      gr_tck_run = 1'b0;
+      @(negedge clk_i);
+      gr_clk_run = 1'b0;
+      #(4.0 * GR_TCK_HALF);
+    end
+  endtask
 
   integer cycle;
+  integer edges_before;
   initial begin
     gr_unknown       = 0;
     gr_wrong         = 0;
     gr_checks        = 0;
+    gr_clk_edges     = 0;
+    gr_clk_run       = 1'b0;
+    gr_tck_run       = 1'b0;
     clk_i            = 1'b0;
     tck_i            = 1'b0;
-    rst_ni           = 1'b0;
-    trst_ni          = 1'b0;
+    rst_ni           = 1'b1;
+    test_mode_i      = 1'b1;
+    gr_por_n         = 1'b1;
+    gr_trst_pin_n    = 1'b1;
     tms_i            = 1'b1;
     tdi_i            = 1'b0;
     spi_sclk_i       = 1'b0;
@@ -162,12 +264,86 @@ module tb_gate_reset;
     mbox_h2c_ready_i = 1'b0;
     mbox_c2h_data_i  = 32'h0;
     mbox_c2h_valid_i = 1'b0;
-    // Four TCK periods in reset, so the TCK-side reset synchronizer is clocked too.
+
+    // Scan test mode from X, clocks stopped: rst_ni and the power-on reset pulsed with no
+    // clock edge; the derived resets are rst_ni itself, the TAP is reset by TRST_n.
+    #(5.0);
+    edges_before = gr_clk_edges;
+    rst_ni       = 1'b0;
+    gr_por_n     = 1'b0;
+    #(5.0);
+    gr_check("scan reset from X, in reset");
+    gr_por_n = 1'b1;
+    #(1.0);
+    rst_ni = 1'b1;
+    #(5.0);
+    gr_check("scan reset from X, released");
+    if (gr_clk_edges != edges_before) begin
+      $display("FAIL scan reset from X: %0d clock edges in the pulse", gr_clk_edges - edges_before);
+      gr_wrong = gr_wrong + 1;
+    end
+    // Out of reset at once: a chip word offered before the first clk_i edge is taken on
+    // that edge, so mbox_c2h_ready_o falls; in function the reset synchronizer would
+    // hold the mailbox in reset for two more edges.
+    mbox_c2h_data_i  = 32'hC3C3_3C3C;
+    mbox_c2h_valid_i = 1'b1;
+    #(1.0);
+    clk_i = 1'b1;
+    #(GR_CLK_HALF);
+    clk_i            = 1'b0;
+    mbox_c2h_valid_i = 1'b0;
+    #(GR_CLK_HALF);
+    gr_checks = gr_checks + 1;
+    if (mbox_c2h_ready_o !== 1'b0) begin
+      $display("FAIL scan reset from X: mbox_c2h_ready_o is %b after the first clk_i edge, %0s",
+               mbox_c2h_ready_o, "expected 0 (word taken)");
+      gr_wrong = gr_wrong + 1;
+    end
+
+    // Still in scan test mode, clocks running: the TAP to Run-Test/Idle, the debug chain
+    // selected, control 0x3F and a mailbox word written; the chip word is still waiting.
+    gr_clk_run = 1'b1;
+    gr_tck_run = 1'b1;
+    repeat (6) gr_tck_step(1'b1, 1'b0);
+    gr_tck_step(1'b0, 1'b0);
+    gr_ir_scan(GR_IR_SCAN_N);
+    gr_dr_scan(4, {34'h0, GR_SELECT_DEBUG});
+    gr_ir_scan(GR_IR_INTEST);
+    gr_dr_scan(38, GR_WRITE_CONTROL);
+    gr_dr_scan(38, GR_WRITE_MAILBOX);
+    repeat (4) @(negedge clk_i);
+    gr_check_value("scan test mode, loaded", GR_LOADED_VALUE);
+
+    // The clocks stopped, rst_ni pulsed in scan test mode with no clock edge.
+    gr_stop_clocks;
+    edges_before = gr_clk_edges;
+    rst_ni       = 1'b0;
+    #(5.0);
+    gr_check("scan reset of loaded state, in reset");
+    rst_ni = 1'b1;
+    #(5.0);
+    gr_check("scan reset of loaded state, released");
+    if (gr_clk_edges != edges_before) begin
+      $display("FAIL scan reset of loaded state: %0d clock edges in the pulse",
+               gr_clk_edges - edges_before);
+      gr_wrong = gr_wrong + 1;
+    end
+
+    // Function: rst_ni low, test_mode_i 0 while it is low, TRST_n pin low with the
+    // power-on reset high, clk_i and TCK running; four TCK periods in reset, so the
+    // TCK-side reset synchronizer is clocked too.
+    rst_ni = 1'b0;
+    #(1.0);
+    test_mode_i   = 1'b0;
+    gr_trst_pin_n = 1'b0;
+    tms_i         = 1'b1;
+    gr_clk_run    = 1'b1;
+    gr_tck_run    = 1'b1;
     #(8.0 * GR_TCK_HALF);
     gr_check("in reset");
     // Releases away from both clocks' edges: TRST_n first with TMS high, then rst_ni.
     #(0.3);
-    trst_ni = 1'b1;
+    gr_trst_pin_n = 1'b1;
     #(3.1 * GR_TCK_HALF);
     rst_ni = 1'b1;
     for (cycle = 0; cycle < GR_CHECK_CYCLES; cycle = cycle + 1) begin
