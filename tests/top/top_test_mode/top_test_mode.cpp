@@ -64,11 +64,11 @@ int main(int argc, char** argv) {
     IW_CHECK(h.chk, dut->obs_sp_rsp_o == 0, "%s: SPI response 0x%010llX, reset value 0", phase,
              (unsigned long long)dut->obs_sp_rsp_o);
   };
-  // One scan-mode pulse with its checks; returns how many observed values it changed.
+  // One scan-mode pulse with its checks; returns how many of the frame and channel values
+  // were off their reset values before it.
   auto pulse = [&](const char* phase) {
     bool tdo_oe = dut->tdo_oe_o;
     uint64_t clk_edges = h.cycle();
-    // Frame and channel values off their reset values just before the pulse.
     int moved = (dut->obs_ss_count_o != 0) + (dut->obs_ss_index_o != 0) +
                 (dut->obs_jc_req_o != 0) + (dut->obs_jc_ack_sync_o != 0) +
                 (dut->obs_jc_pending_o != 0) + (dut->obs_js_ack_o != 0) +
