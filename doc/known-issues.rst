@@ -28,9 +28,27 @@ Known weaknesses
 - The JTAG overrun event counts once per run of dropped scans (specification,
   "Debug chain frame"): if software clears JTAG_OVERRUN over SPI in the middle of
   such a run, the later drops of that run do not set it again.
-- No scan test mode: the derived asynchronous resets (system, TCK channel, SPI frame
-  reset) are not controllable from a pin, and the TCK domain mixes rising- and
-  falling-edge flops. A scan insertion flow would need a reset bypass.
+- Scan test mode bypasses the derived resets, but the TCK domain still mixes rising- and
+  falling-edge flops; a scan insertion flow has to keep them on separate chains or join
+  them with lockup latches. No scan insertion or ATPG has been run.
+- In scan test mode the SPI frame reset is ``rst_ni`` (specification, "Clocks and
+  resets"), so the bit count is not cleared after a commit: only the first SPI frame
+  after a reset is valid. ``top_test_mode`` sends one frame per scan-mode reset.
+- The bound checkers of ``iw_halt_ctrl``, ``iw_jchan_sys``, ``iw_spi_port`` and
+  ``iw_wp_unit`` skip the first rising ``clk_i`` edge, and that of ``iw_jchan_tck`` the
+  first TCK edge of each kind, after a reset with no such edge inside it (a scan-mode
+  ``rst_ni`` pulse), since ``$past`` then reaches back before the reset. The frame-reset
+  properties of the ``iw_spi_port`` checker hold in function only; in scan test mode
+  one property checks that the frame reset is ``rst_ni``.
+- The netlist of ``make sta`` has its ports split into bits (``splitnets -ports``), so
+  the gate-level benches, which connect vector ports, do not elaborate on it as
+  ``make pnr`` compiles them; they need a port adapter, which the repository does not
+  hold. ``make pnr`` runs them on its own synthesized and routed netlists.
+- The scan test mode phases of ``tests/gate/tb_gate_reset.v`` have not yet run in
+  ``make pnr``; the README's ``make pnr`` figures are from a run of the earlier bench.
+- In ``tests/gate/tb_gate_reset.v`` the state loaded before the second scan-mode pulse
+  leaves ``monitor_irq_o`` at 0 (DISABLE blocks every hit), so that pulse shows it known
+  and 0, not reset from 1; ``top_test_mode`` resets it from 1.
 - The synchronizer flops in ``iw_sync`` and ``iw_rst_sync`` carry no keep or
   no-retime attribute and no placement constraint; the stock flow neither retimes
   nor merges them today, but nothing prevents it.
@@ -38,9 +56,6 @@ Known weaknesses
   a delay but not an output without one (``make pnr`` checks outputs explicitly).
 - The OpenOCD test's pin check cannot isolate the DBGACK and INTDIS bits: the
   worked example's 0x3F also sets DBGRQ, which halts and drives both outputs anyway.
-- ``rtl/iw_spi_port.v``: the arm for a valid commit answered by neither grant nor
-  refuse is never reached; the arbiter always answers (checked by the arbiter's
-  ``a_request_answered``). It is counted as missed by ``make coverage``, not waived.
 
 - Mutant m30 of ``verif/mutants.tsv`` (the arbiter's idle write-data default) is
   proved equivalent at the top-level pins by eqy for the default parameters only;

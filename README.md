@@ -65,7 +65,7 @@ These run outside `.ci/run`; each fails on any finding or on a report it can't r
 | `make formal` | SymbiYosys (`abc pdr`, unbounded) proves the key control properties of the TAP controller and registers, both halves of the request channel, the host arbiter, the halt control and the SPI port; each unit also has a cover task (`verif/formal/`) |
 | `make coverage` | rebuilds every test with Verilator line coverage, runs every case, merges the data and reports line and branch coverage per RTL file against 90%, and the verification plan's cover points from the run logs (`scripts/coverage`, exclusions with reasons in `verif/coverage-waivers.txt`) |
 | `make sta` | Yosys maps the design to the ASAP7 cells of the stock OpenROAD flow (`FLOW_HOME`); OpenSTA checks it against `constraints/imp_watch.sdc` at the slow corner, before placement (data pins only: resets are unbuffered there) |
-| `make pnr` | the stock OpenROAD flow to detailed routing with `flow/config.mk`, then routing, router DRC and setup/hold slack at the WC and BC corners, and, in Icarus on the synthesized and routed netlists, a reset-from-X check and the worked example over the JTAG and SPI pins (`tests/gate/`) |
+| `make pnr` | the stock OpenROAD flow to detailed routing with `flow/config.mk`, then routing, router DRC and setup/hold slack at the WC and BC corners, and, in Icarus on the synthesized and routed netlists, a reset-from-X check (scan test mode, with `rst_ni` pulsed with no clock edge, and function) and the worked example over the JTAG and SPI pins (`tests/gate/`) |
 
 ## Measured figures
 
@@ -78,7 +78,7 @@ Each figure names the target that measured it; targets are the specification's.
 | SPI write landing after the CS_n rise | 4 clocks | worst 4 | `make test` (spi, top tests) |
 | DBGRQ to DBGACK | 4 clocks | worst 4 | `make test` (top_dbgrq) |
 | worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +447.4 ps | `make sta` |
-| RTL line / branch coverage | 90% / 90% | 100.0% (460/460) / 99.6% (228/229); 37 of 37 cover points | `make coverage` |
+| RTL line / branch coverage | 90% / 90% | 100.0% (461/461) / 100.0% (228/228); 38 of 38 cover points | `make coverage` |
 | key control properties | proved | 7 units proved unbounded, every cover reached | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4379 nets routed, 0 router DRC violations; setup +836.6 ps (WC) / +1028.9 ps (BC), hold +62.1 ps (WC) / +28.2 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
