@@ -44,8 +44,6 @@ Known weaknesses
   the gate-level benches, which connect vector ports, do not elaborate on it as
   ``make pnr`` compiles them; they need a port adapter, which the repository does not
   hold. ``make pnr`` runs them on its own synthesized and routed netlists.
-- The scan test mode phases of ``tests/gate/tb_gate_reset.v`` have not yet run in
-  ``make pnr``; the README's ``make pnr`` figures are from a run of the earlier bench.
 - In ``tests/gate/tb_gate_reset.v`` the state loaded before the second scan-mode pulse
   leaves ``monitor_irq_o`` at 0 (DISABLE blocks every hit), so that pulse shows it known
   and 0, not reset from 1; ``top_test_mode`` resets it from 1.
@@ -75,5 +73,5 @@ Not yet built
 - sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
   not of the long random tests; its jtag decoder takes an extra bit from a scan that
   passes through Pause-DR, so that test does not pause.
-- ``make coverage``, ``make formal``, ``make mutants``, ``make sta`` and
-  ``make pnr`` are not part of ``.ci/run``.
+- ``make sta`` and ``make pnr`` are not part of ``.ci/run`` (``make pnr`` takes
+  about 15 minutes on 4 cores).

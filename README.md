@@ -34,7 +34,7 @@ yet built are in [doc/known-issues.rst](doc/known-issues.rst).
 
 The test command is
 
-    make lint test elab
+    make lint test elab coverage formal mutants
 
 - `lint`: Verilator `-Wall --lint-only` and slang (`-Wextra`, Verilog-2005 for the
   RTL, then with the checkers) for NUM_WP 1, 2 and 3; Verible's format check on every
@@ -46,26 +46,52 @@ The test command is
 - `elab`: Yosys (`read_slang`) reads and flattens the whole design for NUM_WP 1, 2
   and 3 and fails on any latch, combinational loop, undriven or multiply driven net,
   or a missing report.
+- `coverage`, `formal`, `mutants`: see below.
 
 `.ci/run` installs what these use from Debian's packages (after `apt-get update`),
-checks that the tools are on PATH, runs the three targets with an empty HOME in
-`build/ci/` and ends with the combined `N passed, N failed`.
+checks that the tools are on PATH, runs the six targets with an empty HOME in
+`build/ci/` and ends with the combined `N passed, N failed`: every test run counts
+once, every other target once.
 
-Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, OpenOCD 0.12 (the
-worked example runs over its remote_bitbang adapter), sigrok-cli from Debian's
-packages (its jtag and spi decoders read a pin trace that `top_sigrok` dumps), GNU
-make and g++.
+Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with abc
+and yices, eqy, OpenOCD 0.12 (the worked example runs over its remote_bitbang
+adapter), sigrok-cli from Debian's packages (its jtag and spi decoders read a pin
+trace that `top_sigrok` dumps), GNU make, g++ and Python 3.
 
-## Other targets
+## The other checks
 
-These run outside `.ci/run`; each fails on any finding or on a report it can't read.
+Each fails on any finding or on a report it can't read. `make coverage`, `make
+formal` and `make mutants` are part of the test command; `make sta` and `make pnr`
+run outside `.ci/run`.
 
 | target | what it does |
 |---|---|
 | `make formal` | SymbiYosys (`abc pdr`, unbounded) proves the key control properties of every unit but the synchronizer and reset wrappers: the TAP controller and registers, both halves of the request channel, the host arbiter, the SPI shifter and port, the register file and the halt control (each at NUM_WP 1, 2 and 3), the watchpoint unit and the bus sample stage (each at two sets of widths), and the mailbox; each proof has a cover task (`verif/formal/`). The SPI shifter's proof assumes no SCLK edge while CS_n is high (the master's promise); its checker sees such edges in simulation |
 | `make coverage` | rebuilds every test with Verilator line coverage, runs every case, merges the data and reports line and branch coverage per RTL file against 90%, and the verification plan's cover points from the run logs (`scripts/coverage`, exclusions with reasons in `verif/coverage-waivers.txt`) |
+| `make mutants` | the 30 deliberate one-line faults of `verif/mutants.tsv` (drawn once with `shuf` across the units, half in control logic), each applied to its own copy of the tree and run against its named test; an unmutated copy runs every named run; fails on a build error, a time-out, a table that no longer matches the RTL, or a survivor without a new check, an eqy proof of equivalence or a waiver (at most two) |
 | `make sta` | Yosys maps the design to the ASAP7 cells of the stock OpenROAD flow (`FLOW_HOME`); OpenSTA checks it against `constraints/imp_watch.sdc` at the slow corner, before placement (data pins only: resets are unbuffered there) |
 | `make pnr` | the stock OpenROAD flow to detailed routing with `flow/config.mk`, then routing, router DRC and setup/hold slack at the WC and BC corners, and, in Icarus on the synthesized and routed netlists, a reset-from-X check (scan test mode, with `rst_ni` pulsed with no clock edge, and function) and the worked example over the JTAG and SPI pins (`tests/gate/`) |
+
+## Release 1.0
+
+Release 1.0 is the block as described here with scan test mode (`test_mode_i`), the
+identification register at version 0x01, tagged `v1.0`. Every check below was run on
+that tree (NUM_WP = 2 for the implementation checks, 1 to 3 elsewhere).
+
+| check | target | result for release 1.0 |
+|---|---|---|
+| `make lint` | no warning | pass |
+| `make test` | every run passes | 138 of 138 runs |
+| `make elab` | no latch, loop, undriven or multiply driven net | pass, NUM_WP 1, 2, 3 |
+| `make coverage` | 90% lines and branches per RTL file; every cover point | 100.0% lines (461/461), 100.0% branch arms (228/228); 38 of 38 cover points |
+| `make formal` | every proof proved, every cover reached | 37 tasks: 18 unbounded proofs, 18 cover tasks, 1 reach task |
+| `make mutants` | 30 faults, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived |
+| `.ci/run` | under 30 minutes here | 143 passed, 0 failed in 1425 s on this 8-core machine, shared with other builds (load average 13 to 22) |
+| `make sta` | no negative slack at 2000 ps | clk_i worst setup +449.9 ps (slow corner, before placement) |
+| `make pnr` | every net routed, 0 router DRC, no negative setup or hold slack at WC and BC | 4718 nets routed, 0 unrouted, 0 router DRC violations; setup +811.1 ps (WC) / +1018.7 ps (BC), hold +62.3 ps (WC) / +28.6 ps (BC); the reset bench (from X, scan test mode and function) and the worked example pass on the synthesized and the routed netlists |
+
+The known-issues list of release 1.0 is `doc/known-issues.rst` at the tag; none of its
+entries is a failing test or a missed target.
 
 ## Measured figures
 
@@ -77,11 +103,11 @@ Each figure names the target that measured it; targets are the specification's.
 | JTAG write landing after the Update-DR falling TCK edge | 4 clocks | worst 4 | `make test` (jchan, top tests) |
 | SPI write landing after the CS_n rise | 4 clocks | worst 4 | `make test` (spi, top tests) |
 | DBGRQ to DBGACK | 4 clocks | worst 4 | `make test` (top_dbgrq) |
-| worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +447.4 ps | `make sta` |
+| worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +449.9 ps | `make sta` |
 | RTL line / branch coverage | 90% / 90% | 100.0% (461/461) / 100.0% (228/228); 38 of 38 cover points | `make coverage` |
 | key control properties | proved | 12 units proved unbounded (18 prove tasks), every cover reached (18 cover tasks, 1 reach task) | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
-| place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4379 nets routed, 0 router DRC violations; setup +836.6 ps (WC) / +1028.9 ps (BC), hold +62.1 ps (WC) / +28.2 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
+| place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4718 nets routed, 0 router DRC violations; setup +811.1 ps (WC) / +1018.7 ps (BC), hold +62.3 ps (WC) / +28.6 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 
 Verilator counts procedural statements as lines; continuous assignments carry no
 line point. The coverage run excludes two places, each with its reason, in
