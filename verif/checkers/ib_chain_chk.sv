@@ -12,6 +12,7 @@ module ib_chain_chk #(
 ) (
     input wire                                      tck_i,
     input wire                                      trst_ni,
+    input wire                                      bscan_reset_i,
     input wire                                      bscan_extest_i,
     input wire                                      bscan_clamp_i,
     input wire                                      bscan_highz_i,
@@ -80,8 +81,20 @@ module ib_chain_chk #(
       bscan_highz_i |->
       pad_out_en_o == 0 && pad_bidir_en_o == 0 && pad_out_o == chk_upd_out &&
       pad_bidir_out_o == chk_upd_bidir_out);
+  // The mode lines come from the TAP's IR; started without TRST_n they are known only
+  // after the first Test-Logic-Reset (the TAP's own checker covers Update-IR too).
+  reg chk_mode_known_q;
+  initial chk_mode_known_q = 1'b0;
+  always @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      chk_mode_known_q <= 1'b1;
+    end else if (bscan_reset_i) begin
+      chk_mode_known_q <= 1'b1;
+    end
+  end
   a_one_mode :
-  assert property (@(posedge tck_i) disable iff (!trst_ni || !chk_live_q) $onehot0(
+  assert property (@(posedge tck_i) disable iff (!trst_ni || !chk_live_q)
+      chk_mode_known_q || bscan_reset_i |-> $onehot0(
       {bscan_extest_i, bscan_clamp_i, bscan_highz_i}
   ));
   a_core_sees_pins :

@@ -63,6 +63,20 @@ module ib_tap_regs_chk #(
     end
   end
 
+  // Started without TRST_n, the IR and the mode flops hold unrelated values until the
+  // first Test-Logic-Reset or Update-IR, which the decode
+  // checks wait for.
+  reg chk_mode_known_q;
+  initial chk_mode_known_q = 1'b0;
+  always @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      chk_mode_known_q <= 1'b1;
+    end else if (tf_reset_i || tf_update_ir_i) begin
+      chk_mode_known_q <= 1'b1;
+    end
+  end
+  wire chk_mode_known = chk_mode_known_q || tf_reset_i || tf_update_ir_i;
+
   // IR and mode flops: falling-edge flops, seen at the next rising edge.
   a_ir_change_legal :
   assert property (@(posedge tck_i) disable iff (!trst_ni || !chk_live_q)
@@ -85,10 +99,11 @@ module ib_tap_regs_chk #(
       {ib_extest_o, ib_clamp_o, ib_highz_o} != chk_mode_prev_q |-> tf_update_ir_i || tf_reset_i);
   a_mode_decode :
   assert property (@(posedge tck_i) disable iff (!trst_ni || !chk_live_q)
-      ib_extest_o == (ib_ir_q == IB_IR_EXTEST) && ib_clamp_o == (ib_ir_q == IB_IR_CLAMP) &&
+      chk_mode_known |-> ib_extest_o == (ib_ir_q == IB_IR_EXTEST) && ib_clamp_o == (ib_ir_q == IB_IR_CLAMP) &&
       ib_highz_o == (ib_ir_q == IB_IR_HIGHZ));
   a_mode_one_hot :
-  assert property (@(posedge tck_i) disable iff (!trst_ni || !chk_live_q) $onehot0(
+  assert property (@(posedge tck_i) disable iff (!trst_ni || !chk_live_q)
+      chk_mode_known |-> $onehot0(
       {ib_extest_o, ib_clamp_o, ib_highz_o}
   ));
 
