@@ -40,19 +40,23 @@ test:
 	@scripts/run-cases $(BUILD) $(TESTS)
 
 # Verilator -Wall and slang (Verilog-2005 for the RTL, SystemVerilog with the bound
-# checkers) for every legal NUM_WP; any warning fails. Then Verible's format check.
+# checkers) for every legal NUM_WP, without and with the external boundary-scan port;
+# any warning fails. Then Verible's format check.
 # Waiver: slang's useless-cast is off because a cast of an ADDR_W- or DATA_W-wide value
 # to 32 bits is useless only at the default widths and needed at every other width.
 SLANG_WARN := -Wextra -Wno-useless-cast -Werror
 lint:
-	@for n in 1 2 3; do \
-	  echo "lint: verilator -Wall NUM_WP=$$n"; \
-	  $(VERILATOR) --lint-only --quiet -Wall -f rtl/imp_watch.f -GNUM_WP=$$n --top-module imp_watch || exit 1; \
-	  echo "lint: slang RTL NUM_WP=$$n"; \
-	  $(SLANG) -q --std 1364-2005 $(SLANG_WARN) -f rtl/imp_watch.f -G NUM_WP=$$n --top imp_watch || exit 1; \
-	  echo "lint: slang RTL and checkers NUM_WP=$$n"; \
-	  $(SLANG) -q $(SLANG_WARN) -f rtl/imp_watch.f -G NUM_WP=$$n --top imp_watch $(CHK_FILES) || exit 1; \
-	done
+	@for e in 0 1; do for n in 1 2 3; do \
+	  echo "lint: verilator -Wall NUM_WP=$$n EXT_BSCAN=$$e"; \
+	  $(VERILATOR) --lint-only --quiet -Wall -f rtl/imp_watch.f -GNUM_WP=$$n -GEXT_BSCAN=$$e \
+	    --top-module imp_watch || exit 1; \
+	  echo "lint: slang RTL NUM_WP=$$n EXT_BSCAN=$$e"; \
+	  $(SLANG) -q --std 1364-2005 $(SLANG_WARN) -f rtl/imp_watch.f -G NUM_WP=$$n -G EXT_BSCAN=$$e \
+	    --top imp_watch || exit 1; \
+	  echo "lint: slang RTL and checkers NUM_WP=$$n EXT_BSCAN=$$e"; \
+	  $(SLANG) -q $(SLANG_WARN) -f rtl/imp_watch.f -G NUM_WP=$$n -G EXT_BSCAN=$$e --top imp_watch \
+	    $(CHK_FILES) || exit 1; \
+	done; done
 	@echo "lint: verible format check"
 	@status=0; for f in $(FMT_FILES); do \
 	  verible-verilog-format --flagfile .verible-format.flags --verify $$f > /dev/null 2>&1 || \
@@ -70,7 +74,11 @@ $(1):
 	  { tail -20 $(BUILD)/$(1)/yosys.log; exit 1; }
 	@scripts/check-elab $(BUILD)/$(1) $(2) $(4)
 endef
-$(eval $(call ELAB_template,elab,imp_watch,rtl/imp_watch.f,wp1:NUM_WP=1 wp2:NUM_WP=2 wp3:NUM_WP=3))
+# A comma inside a template argument, where a bare one would split the arguments.
+comma := ,
+$(eval $(call ELAB_template,elab,imp_watch,rtl/imp_watch.f,wp1:NUM_WP=1 wp2:NUM_WP=2 wp3:NUM_WP=3 \
+  wp1_ext:NUM_WP=1$(comma)EXT_BSCAN=1 wp2_ext:NUM_WP=2$(comma)EXT_BSCAN=1 \
+  wp3_ext:NUM_WP=3$(comma)EXT_BSCAN=1))
 
 # ---- coverage ---------------------------------------------------------------------
 # Every test in TESTS built again with line and branch coverage in $(BUILD)/cov/NAME,

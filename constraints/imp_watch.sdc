@@ -72,6 +72,19 @@ set iw_tck_io_delay [expr {0.25 * $iw_tck_period}]
 set_input_delay -clock tck_i -clock_fall $iw_tck_io_delay [get_ports {tms_i tdi_i}]
 set_output_delay -clock tck_i $iw_tck_io_delay [get_ports {tdo_o tdo_oe_o}]
 
+# External boundary-scan port (EXT_BSCAN = 1): the boundary register sits on the same
+# chip, clocked by the same TCK. Its wiring and its flops' clock-to-output or setup take
+# 10% of the period. Its capture, shift and TDI are used on rising TCK, its update and
+# Test-Logic-Reset decodes on falling TCK; the mode lines feed its pin muxes, whose pins
+# are captured on a rising edge. Its TDO is a rising-edge flop that imp-watch retimes on
+# falling TCK. With EXT_BSCAN = 0 the outputs are tied 0 and the input is not read.
+set iw_bscan_delay [expr {0.1 * $iw_tck_period}]
+set_input_delay -clock tck_i $iw_bscan_delay [get_ports bscan_tdo_i]
+set_output_delay -clock tck_i $iw_bscan_delay [get_ports {bscan_select_o bscan_capture_dr_o \
+    bscan_shift_dr_o bscan_tdi_o bscan_extest_o bscan_clamp_o bscan_highz_o}]
+set_output_delay -clock tck_i -clock_fall $iw_bscan_delay \
+    [get_ports {bscan_update_dr_o bscan_reset_o}]
+
 # The mode-0 master drives MOSI and CS_n on falling SCLK (CS_n half a period before the
 # first rising edge) and samples MISO on rising SCLK; 20% of the period each way, so that
 # the CS_n-to-MISO-enable feedthrough (falling edge to the next rising one) keeps 10%.

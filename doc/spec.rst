@@ -712,9 +712,10 @@ iw_tap_regs #(IDCODE_VALUE, EXT_BSCAN)
    in: ``tck_i``, ``trst_ni``, ``tdi_i``, the seven decodes of iw_tap_fsm (same
    names with ``_i``), ``jc_ready_i`` (READY as it stands), ``js_rsp_i[36:0]``
    (JTAG response, system flops), ``bscan_tdo_i``. out: ``tdo_o``, ``tdo_oe_o``,
-   ``tr_bscan_select_o``, ``tr_bscan_extest_o``, ``tr_bscan_clamp_o``,
-   ``tr_bscan_highz_o`` (the external port's select and mode lines; 0 with
-   EXT_BSCAN = 0),
+   ``tr_bscan_select_o``, ``tr_bscan_reset_o``, ``tr_bscan_capture_dr_o``,
+   ``tr_bscan_shift_dr_o``, ``tr_bscan_update_dr_o``, ``tr_bscan_tdi_o``,
+   ``tr_bscan_extest_o``, ``tr_bscan_clamp_o``, ``tr_bscan_highz_o`` (the external
+   port's signals of the same names without ``tr_``; all 0 with EXT_BSCAN = 0),
    ``tr_record_o[37:0]`` (debug chain shift register), ``tr_launch_o`` (in
    Update-DR of the debug chain with count 38 and READY captured 1),
    ``tr_overrun_o`` (in Update-DR of the debug chain with count 38 and READY

@@ -7,7 +7,8 @@ module imp_watch #(
     parameter integer        DATA_W       = 32,
     parameter integer        CTRL_W       = 5,
     parameter integer        IR_W         = 4,
-    parameter         [31:0] IDCODE_VALUE = 32'h2A3B4C5D
+    parameter         [31:0] IDCODE_VALUE = 32'h2A3B4C5D,
+    parameter integer        EXT_BSCAN    = 0
 ) (
     input  wire              clk_i,
     input  wire              rst_ni,
@@ -44,7 +45,18 @@ module imp_watch #(
     input  wire              mbox_h2c_ready_i,
     input  wire [      31:0] mbox_c2h_data_i,
     input  wire              mbox_c2h_valid_i,
-    output wire              mbox_c2h_ready_o
+    output wire              mbox_c2h_ready_o,
+    // External boundary-scan port, TCK domain; all outputs 0 unless EXT_BSCAN = 1
+    output wire              bscan_select_o,
+    output wire              bscan_reset_o,
+    output wire              bscan_capture_dr_o,
+    output wire              bscan_shift_dr_o,
+    output wire              bscan_update_dr_o,
+    output wire              bscan_tdi_o,
+    input  wire              bscan_tdo_i,
+    output wire              bscan_extest_o,
+    output wire              bscan_clamp_o,
+    output wire              bscan_highz_o
 );
   `include "imp_watch_defs.vh"
 
@@ -173,27 +185,38 @@ module imp_watch #(
   );
 
   iw_tap_regs #(
-      .IDCODE_VALUE(IDCODE_VALUE)
+      .IDCODE_VALUE(IDCODE_VALUE),
+      .EXT_BSCAN(EXT_BSCAN)
   ) u_tap_regs (
-      .tck_i          (tck_i),
-      .trst_ni        (trst_ni),
-      .tdi_i          (tdi_i),
-      .tf_reset_i     (tf_reset),
-      .tf_capture_dr_i(tf_capture_dr),
-      .tf_shift_dr_i  (tf_shift_dr),
-      .tf_update_dr_i (tf_update_dr),
-      .tf_capture_ir_i(tf_capture_ir),
-      .tf_shift_ir_i  (tf_shift_ir),
-      .tf_update_ir_i (tf_update_ir),
-      .jc_ready_i     (jc_ready),
-      .js_rsp_i       (js_rsp),
-      .tdo_o          (tdo_o),
-      .tdo_oe_o       (tdo_oe_o),
-      .tr_record_o    (tr_record),
-      .tr_launch_o    (tr_launch),
-      .tr_overrun_o   (tr_overrun),
-      .tr_len_err_o   (tr_len_err),
-      .tr_window_o    (tr_window)
+      .tck_i                (tck_i),
+      .trst_ni              (trst_ni),
+      .tdi_i                (tdi_i),
+      .tf_reset_i           (tf_reset),
+      .tf_capture_dr_i      (tf_capture_dr),
+      .tf_shift_dr_i        (tf_shift_dr),
+      .tf_update_dr_i       (tf_update_dr),
+      .tf_capture_ir_i      (tf_capture_ir),
+      .tf_shift_ir_i        (tf_shift_ir),
+      .tf_update_ir_i       (tf_update_ir),
+      .jc_ready_i           (jc_ready),
+      .js_rsp_i             (js_rsp),
+      .tdo_o                (tdo_o),
+      .tdo_oe_o             (tdo_oe_o),
+      .tr_record_o          (tr_record),
+      .tr_launch_o          (tr_launch),
+      .tr_overrun_o         (tr_overrun),
+      .tr_len_err_o         (tr_len_err),
+      .tr_window_o          (tr_window),
+      .bscan_tdo_i          (bscan_tdo_i),
+      .tr_bscan_select_o    (bscan_select_o),
+      .tr_bscan_reset_o     (bscan_reset_o),
+      .tr_bscan_capture_dr_o(bscan_capture_dr_o),
+      .tr_bscan_shift_dr_o  (bscan_shift_dr_o),
+      .tr_bscan_update_dr_o (bscan_update_dr_o),
+      .tr_bscan_tdi_o       (bscan_tdi_o),
+      .tr_bscan_extest_o    (bscan_extest_o),
+      .tr_bscan_clamp_o     (bscan_clamp_o),
+      .tr_bscan_highz_o     (bscan_highz_o)
   );
 
   iw_jchan_tck u_jchan_tck (

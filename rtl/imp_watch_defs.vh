@@ -26,6 +26,11 @@ localparam [3:0] IW_TAP_RESET = 4'hF;
 // Instruction register.
 localparam integer IW_IR_W = 4;
 localparam [3:0] IW_IR_CAPTURE = 4'b0001;
+// Boundary-scan opcodes of the external port; BYPASS without it (EXT_BSCAN = 0).
+localparam [3:0] IW_IR_EXTEST = 4'b0000;
+localparam [3:0] IW_IR_SAMPLE = 4'b0011;
+localparam [3:0] IW_IR_CLAMP = 4'b0101;
+localparam [3:0] IW_IR_HIGHZ = 4'b0111;
 localparam [3:0] IW_IR_SCAN_N = 4'b0010;
 localparam [3:0] IW_IR_INTEST = 4'b1100;
 localparam [3:0] IW_IR_IDCODE = 4'b1110;

@@ -1,8 +1,10 @@
 // imp-watch TAP registers checker: IR and select-register updates, capture and shift of
 // every data register, the shift counter, the Update-DR decodes, the access window and
-// TDO, bound into every iw_tap_regs.
+// TDO, and the external boundary-scan port's decodes and mode lines, bound into every
+// iw_tap_regs.
 module iw_tap_regs_chk #(
-    parameter [31:0] IDCODE_VALUE = 32'h2A3B4C5D
+    parameter         [31:0] IDCODE_VALUE = 32'h2A3B4C5D,
+    parameter integer        EXT_BSCAN    = 0
 ) (
     input wire        tck_i,
     input wire        trst_ni,
@@ -32,7 +34,17 @@ module iw_tap_regs_chk #(
     input wire [37:0] tr_dbg_shift_q,
     input wire        tr_cap_ready_q,
     input wire [ 5:0] tr_count_q,
-    input wire        tr_window_q
+    input wire        tr_window_q,
+    input wire        bscan_tdo_i,
+    input wire        tr_bscan_select_o,
+    input wire        tr_bscan_reset_o,
+    input wire        tr_bscan_capture_dr_o,
+    input wire        tr_bscan_shift_dr_o,
+    input wire        tr_bscan_update_dr_o,
+    input wire        tr_bscan_tdi_o,
+    input wire        tr_bscan_extest_o,
+    input wire        tr_bscan_clamp_o,
+    input wire        tr_bscan_highz_o
 );
   `include "imp_watch_defs.vh"
 
@@ -43,7 +55,10 @@ module iw_tap_regs_chk #(
   wire chk_scan_n = (tr_ir_q == IW_IR_SCAN_N);
   wire chk_idcode = (tr_ir_q == IW_IR_IDCODE);
   wire chk_debug = (tr_ir_q == IW_IR_INTEST) && (tr_sel_q == IW_CHAIN_DEBUG);
-  wire chk_one_bit = !chk_scan_n && !chk_idcode && !chk_debug;
+  // The external register: EXTEST or SAMPLE/PRELOAD, only with the port present.
+  wire chk_port = (EXT_BSCAN == 1);
+  wire chk_ext = chk_port && ((tr_ir_q == IW_IR_EXTEST) || (tr_ir_q == IW_IR_SAMPLE));
+  wire chk_one_bit = !chk_scan_n && !chk_idcode && !chk_debug && !chk_ext;
   wire chk_count_debug = (tr_count_q == CHK_COUNT_DEBUG);
   wire chk_count_sel = (tr_count_q == CHK_COUNT_SEL);
   wire chk_shift_debug = tf_shift_dr_i && chk_debug;
@@ -54,6 +69,7 @@ module iw_tap_regs_chk #(
     if (chk_scan_n) chk_dr_bit0 = tr_sel_shift_q[0];
     if (chk_idcode) chk_dr_bit0 = tr_idcode_shift_q[0];
     if (chk_debug) chk_dr_bit0 = tr_dbg_shift_q[0];
+    if (chk_ext) chk_dr_bit0 = bscan_tdo_i;
   end
 
   // Values at the previous rising edge, for the properties that look one edge back.
@@ -70,7 +86,9 @@ module iw_tap_regs_chk #(
   reg [36:0] chk_rsp_prev_q;
   reg [ 5:0] chk_count_prev_q;
   reg        chk_window_prev_q;
+  reg [ 2:0] chk_mode_prev_q;
   always @(posedge tck_i) begin
+    chk_mode_prev_q      <= {tr_bscan_extest_o, tr_bscan_clamp_o, tr_bscan_highz_o};
     chk_trst_prev_q      <= trst_ni;
     chk_tdi_prev_q       <= tdi_i;
     chk_ir_shift_prev_q  <= tr_ir_shift_q;
@@ -226,13 +244,54 @@ module iw_tap_regs_chk #(
   assert property (@(posedge tck_i) disable iff (!trst_ni || !chk_live_q)
       tf_shift_dr_i |-> tdo_o == chk_dr_bit0);
 
+  // External boundary-scan port. The mode lines are falling-edge flops loaded with the
+  // IR: at a rising edge they show the IR's opcode, and they change only in Update-IR or
+  // Test-Logic-Reset. Without the port every output is 0.
+  // Started without TRST_n, the IR and the mode flops hold unrelated values until the
+  // first Test-Logic-Reset or Update-IR (specification, "Clocks and resets"), which the
+  // decode checks wait for.
+  reg chk_mode_known_q;
+  initial chk_mode_known_q = 1'b0;
+  always @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      chk_mode_known_q <= 1'b1;
+    end else if (tf_reset_i || tf_update_ir_i) begin
+      chk_mode_known_q <= 1'b1;
+    end
+  end
+  wire chk_mode_known = chk_mode_known_q || tf_reset_i || tf_update_ir_i || !chk_port;
+  a_bscan_mode_decode :
+  assert property (@(posedge tck_i) disable iff (!trst_ni || !chk_live_q)
+      chk_mode_known |-> tr_bscan_extest_o == (chk_port && tr_ir_q == IW_IR_EXTEST) &&
+      tr_bscan_clamp_o == (chk_port && tr_ir_q == IW_IR_CLAMP) &&
+      tr_bscan_highz_o == (chk_port && tr_ir_q == IW_IR_HIGHZ));
+  a_bscan_mode_change_legal :
+  assert property (@(posedge tck_i) disable iff (!trst_ni || !chk_live_q)
+      {tr_bscan_extest_o, tr_bscan_clamp_o, tr_bscan_highz_o} != chk_mode_prev_q |->
+      tf_update_ir_i || tf_reset_i);
+  a_bscan_mode_one_hot :
+  assert property (@(posedge tck_i) disable iff (!trst_ni || !chk_live_q)
+      chk_mode_known |-> $onehot0(
+      {tr_bscan_extest_o, tr_bscan_clamp_o, tr_bscan_highz_o}
+  ));
+  a_bscan_decodes :
+  assert property (@(posedge tck_i) disable iff (!trst_ni || !chk_live_q)
+      tr_bscan_select_o == chk_ext && tr_bscan_reset_o == (chk_port && tf_reset_i) &&
+      tr_bscan_capture_dr_o == (chk_ext && tf_capture_dr_i) &&
+      tr_bscan_shift_dr_o == (chk_ext && tf_shift_dr_i) &&
+      tr_bscan_update_dr_o == (chk_ext && tf_update_dr_i) &&
+      tr_bscan_tdi_o == (chk_port && tdi_i));
+
   // TRST_n holds the control state at its reset values.
   a_trst_holds_reset :
   assert property (@(posedge tck_i)
       !trst_ni && !chk_trst_prev_q |->
       tr_ir_q == IW_IR_IDCODE && tr_sel_q == IW_SEL_RESET && tr_count_q == 0 && !tr_window_o &&
-      !tdo_oe_o);
+      !tdo_oe_o && !tr_bscan_extest_o && !tr_bscan_clamp_o && !tr_bscan_highz_o);
 
 endmodule
 
-bind iw_tap_regs iw_tap_regs_chk #(.IDCODE_VALUE(IDCODE_VALUE)) u_iw_tap_regs_chk (.*);
+bind iw_tap_regs iw_tap_regs_chk #(
+    .IDCODE_VALUE(IDCODE_VALUE),
+    .EXT_BSCAN(EXT_BSCAN)
+) u_iw_tap_regs_chk (.*);
