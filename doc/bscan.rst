@@ -406,7 +406,10 @@ Bound SystemVerilog checkers in ``verif/checkers/``, listed in
   selected) or Test-Logic-Reset, or on ``trst_ni``;
 * at most one mode line is 1; mode lines change only at a falling edge in
   Update-IR or Test-Logic-Reset, or on ``trst_ni``;
-* the shift stage captures and shifts as `Cells`_ says.
+* the shift stage of every cell with an update stage captures, shifts and holds as
+  `Cells`_ says;
+* the checks on mode lines wait for the first Test-Logic-Reset, Update-IR or
+  ``trst_ni`` when the block starts without a ``trst_ni`` pulse (`Resets`_).
 
 Bad input and corners
 =====================

@@ -47,9 +47,27 @@ Known weaknesses
   at the arbiter's own ports the idle value differs, and the specification leaves it
   open.
 
+- ``make pnr`` of imp-watch (EXT_BSCAN = 0, the default) will list the nine external
+  boundary-scan outputs (``bscan_select_o`` to ``bscan_highz_o``), tied 0 without the
+  port, as outputs without a timed path, and fail. Found by a probe: the same query as
+  ``flow/pnr_check.tcl`` on the netlist of ``make sta`` finds these nine untimed at
+  EXT_BSCAN = 0 and none at EXT_BSCAN = 1. ``make pnr`` itself was not run. Either
+  the flow runs imp-watch with EXT_BSCAN = 1, or the check learns tied outputs; neither
+  is chosen yet.
+- imp_bscan's capture flops sample pin and core values asynchronous to TCK; a value
+  changing at the Capture-DR edge is captured as either level (boundary-scan
+  specification, "Overview"). There is no synchronizer, by design of boundary scan.
+
 Not yet built
 =============
 
+- imp_bscan has no reference model and no tests in this tree yet; its bound checkers
+  run only where a test builds them.
+- ``pnr-imp_bscan`` runs no gate-level bench: there is no
+  ``tests/gate/tb_gate_imp_bscan_*.v`` yet, and the target prints so.
+- ``elab-imp_bscan`` elaborates the default configuration only; the second
+  configuration of ``lint-imp_bscan`` (vector parameters) is linted but not
+  elaborated, as the elab rule's argument list cannot carry its quoted values.
 - sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
   not of the long random tests; its jtag decoder takes an extra bit from a scan that
   passes through Pause-DR, so that test does not pause.

@@ -22,7 +22,7 @@ yet built are in [doc/known-issues.rst](doc/known-issues.rst).
 
 | path | contents |
 |---|---|
-| `rtl/` | the design, one module per file; `rtl/imp_watch.f` is the file list, `rtl/imp_watch_defs.vh` the shared constants |
+| `rtl/` | the design, one module per file; `rtl/imp_watch.f` is the file list, `rtl/imp_watch_defs.vh` the shared constants; the boundary-scan companion imp_bscan (`ib_` units) has `rtl/imp_bscan.f` and `rtl/imp_bscan_defs.vh`, its specification `doc/bscan.rst` and its BSDL `doc/imp_bscan.bsd` |
 | `verif/checkers/` | SystemVerilog assertion checkers, bound to the units; `verif/checkers.f` lists them |
 | `tests/unit/`, `tests/top/` | C++ testbenches on Verilator, one folder per test with its `test.mk` |
 | `tests/common/` | scheduler, drivers and the C++ reference model shared by the tests |
@@ -37,15 +37,17 @@ The test command is
     make lint test elab
 
 - `lint`: Verilator `-Wall --lint-only` and slang (`-Wextra`, Verilog-2005 for the
-  RTL, then with the checkers) for NUM_WP 1, 2 and 3; Verible's format check on every
-  RTL, checker and testbench SystemVerilog file. Any warning fails.
+  RTL, then with the checkers) for NUM_WP 1, 2 and 3, each with EXT_BSCAN 0 and 1;
+  Verible's format check on every RTL, checker and testbench SystemVerilog file. The
+  boundary-scan block imp_bscan adds the same for its two tops (`mk/imp_bscan.mk`).
+  Any warning fails.
 - `test`: builds every test (Verilator 5.052, `--assert`, random initial state) and
   runs each line of `tests/cases/NAME.runs`; a run passes only when it exits 0 and
   prints `PASS`. Measured figures are printed as `MEASURE` lines. Ends with
   `N passed, N failed`.
 - `elab`: Yosys (`read_slang`) reads and flattens the whole design for NUM_WP 1, 2
-  and 3 and fails on any latch, combinational loop, undriven or multiply driven net,
-  or a missing report.
+  and 3, each with EXT_BSCAN 0 and 1, and imp_bscan's two tops, and fails on any
+  latch, combinational loop, undriven or multiply driven net, or a missing report.
 
 `.ci/run` installs what these use from Debian's packages (after `apt-get update`),
 checks that the tools are on PATH, runs the three targets with an empty HOME in
@@ -65,6 +67,8 @@ These run outside `.ci/run`; each fails on any finding or on a report it can't r
 | `make formal` | SymbiYosys (`abc pdr`, unbounded) proves the key control properties of the TAP controller and registers, both halves of the request channel, the host arbiter, the halt control and the SPI port; each unit also has a cover task (`verif/formal/`) |
 | `make coverage` | rebuilds every test with Verilator line coverage, runs every case, merges the data and reports line and branch coverage per RTL file against 90%, and the verification plan's cover points from the run logs (`scripts/coverage`, exclusions with reasons in `verif/coverage-waivers.txt`) |
 | `make sta` | Yosys maps the design to the ASAP7 cells of the stock OpenROAD flow (`FLOW_HOME`); OpenSTA checks it against `constraints/imp_watch.sdc` at the slow corner, before placement (data pins only: resets are unbuffered there) |
+| `make sta-imp_bscan` | the same for the boundary-scan block imp_bscan (default configuration) against `constraints/imp_bscan.sdc` |
+| `make pnr-imp_bscan` | the stock OpenROAD flow for imp_bscan with `flow/imp_bscan/config.mk`, and the same routing, DRC and slack checks; no gate-level bench exists for it yet (the target says so) |
 | `make pnr` | the stock OpenROAD flow to detailed routing with `flow/config.mk`, then routing, router DRC and setup/hold slack at the WC and BC corners, and, in Icarus on the synthesized and routed netlists, a reset-from-X check and the worked example over the JTAG and SPI pins (`tests/gate/`) |
 
 ## Measured figures
@@ -77,7 +81,9 @@ Each figure names the target that measured it; targets are the specification's.
 | JTAG write landing after the Update-DR falling TCK edge | 4 clocks | worst 4 | `make test` (jchan, top tests) |
 | SPI write landing after the CS_n rise | 4 clocks | worst 4 | `make test` (spi, top tests) |
 | DBGRQ to DBGACK | 4 clocks | worst 4 | `make test` (top_dbgrq) |
-| worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +447.4 ps | `make sta` |
+| worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +382.0 ps | `make sta` |
+| imp_bscan worst setup slack, tck_i 20000 ps, slow corner, before placement | >= 0 | +123.9 ps (functional pin path, 200 ps bound) | `make sta-imp_bscan` |
+| imp_bscan place and route, ASAP7, default configuration | all nets routed, 0 DRC, no negative slack | 502 nets routed, 0 router DRC violations; setup +75.0 ps (WC) / +143.4 ps (BC), hold +79.2 ps (WC) / +36.3 ps (BC); no gate-level bench | `make pnr-imp_bscan` |
 | RTL line / branch coverage | 90% / 90% | 100.0% (460/460) / 99.6% (228/229); 37 of 37 cover points | `make coverage` |
 | key control properties | proved | 7 units proved unbounded, every cover reached | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
