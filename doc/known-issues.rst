@@ -54,6 +54,9 @@ Known weaknesses
   EXT_BSCAN = 0 and none at EXT_BSCAN = 1. ``make pnr`` itself was not run. Either
   the flow runs imp-watch with EXT_BSCAN = 1, or the check learns tied outputs; neither
   is chosen yet.
+- ``rtl/iw_tap_regs.v``: the TDO arm of the external boundary register is never
+  reached, as no test builds imp-watch with EXT_BSCAN = 1 yet; ``make coverage``
+  counts it as missed, not waived.
 - imp_bscan's capture flops sample pin and core values asynchronous to TCK; a value
   changing at the Capture-DR edge is captured as either level (boundary-scan
   specification, "Overview"). There is no synchronizer, by design of boundary scan.

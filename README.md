@@ -84,7 +84,7 @@ Each figure names the target that measured it; targets are the specification's.
 | worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +382.0 ps | `make sta` |
 | imp_bscan worst setup slack, tck_i 20000 ps, slow corner, before placement | >= 0 | +123.9 ps (functional pin path, 200 ps bound) | `make sta-imp_bscan` |
 | imp_bscan place and route, ASAP7, default configuration | all nets routed, 0 DRC, no negative slack | 502 nets routed, 0 router DRC violations; setup +75.0 ps (WC) / +143.4 ps (BC), hold +79.2 ps (WC) / +36.3 ps (BC); no gate-level bench | `make pnr-imp_bscan` |
-| RTL line / branch coverage | 90% / 90% | 100.0% (460/460) / 99.6% (228/229); 37 of 37 cover points | `make coverage` |
+| RTL line / branch coverage | 90% / 90% | 99.8% (475/476) / 99.1% (231/233); 37 of 37 cover points; the TDO arm of the external boundary register in iw_tap_regs is unreached, as no test builds EXT_BSCAN = 1 yet | `make coverage` |
 | key control properties | proved | 7 units proved unbounded, every cover reached | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4379 nets routed, 0 router DRC violations; setup +836.6 ps (WC) / +1028.9 ps (BC), hold +62.1 ps (WC) / +28.2 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
