@@ -51,6 +51,9 @@ DATA_W        32            1 to 32; as ADDR_W
 CTRL_W        5             5 only: the control-value layout is fixed
 IR_W          4             4 only: the opcodes are fixed
 IDCODE_VALUE  32'h2A3B4C5D  any value with bit 0 set (IEEE 1149.1 requires it)
+EXT_BSCAN     0             0: no external boundary-scan port (its outputs are 0, its
+                            input is ignored, its opcodes act as BYPASS); 1: the port
+                            is present (see `External boundary-scan port`_)
 ============= ============= ===========================================================
 
 Top-level ports
@@ -93,6 +96,18 @@ mbox_h2c_ready_i   in    1            chip takes the word on a clock with valid 
 mbox_c2h_data_i    in    32           chip-to-host word
 mbox_c2h_valid_i   in    1            chip offers a word
 mbox_c2h_ready_o   out   1            mailbox can take a chip word
+bscan_select_o     out   1            external boundary register selected (IR EXTEST or
+                                        SAMPLE/PRELOAD); TCK domain, see `External boundary-scan
+                                        port`_ for this and the rows below
+bscan_reset_o      out   1            TAP in Test-Logic-Reset
+bscan_capture_dr_o out   1            Capture-DR with the external register selected
+bscan_shift_dr_o   out   1            Shift-DR with the external register selected
+bscan_update_dr_o  out   1            Update-DR with the external register selected
+bscan_tdi_o        out   1            TDI, passed through
+bscan_tdo_i        in    1            serial output of the external register (its rising-TCK flop)
+bscan_extest_o     out   1            mode line EXTEST (falling-TCK flop)
+bscan_clamp_o      out   1            mode line CLAMP (falling-TCK flop)
+bscan_highz_o      out   1            mode line HIGHZ (falling-TCK flop)
 ================== ===== ============ ==========================================================
 
 Clocks and resets
@@ -179,6 +194,11 @@ Test-Logic-Reset (and asynchronously by TRST_n).
 ========== ======== ===================================================================
 opcode     name     register between TDI and TDO
 ========== ======== ===================================================================
+0b0000     EXTEST   EXT_BSCAN = 1: the external boundary register; 0: BYPASS
+0b0011     SAMPLE/  EXT_BSCAN = 1: the external boundary register; 0: BYPASS
+           PRELOAD
+0b0101     CLAMP    BYPASS (EXT_BSCAN = 1: with the CLAMP mode line)
+0b0111     HIGHZ    BYPASS (EXT_BSCAN = 1: with the HIGHZ mode line)
 0b0010     SCAN_N   scan-chain select register, 4 bits
 0b1100     INTEST   the chain named by the select register
 0b1110     IDCODE   32-bit identification register, captures IDCODE_VALUE
@@ -186,7 +206,11 @@ opcode     name     register between TDI and TDO
 any other  BYPASS   1-bit bypass register, captures 0
 ========== ======== ===================================================================
 
-There is no boundary-scan register in this release.
+imp-watch has no boundary-scan register of its own. With EXT_BSCAN = 1 the four
+boundary-scan opcodes drive the external boundary-scan port, where a boundary
+register such as ``imp_bscan_chain`` (specification "imp_bscan: boundary-scan
+block specification") hangs; with EXT_BSCAN = 0 they act as BYPASS, as in
+release 1.0.
 
 Data registers and their lengths
 --------------------------------
@@ -243,6 +267,66 @@ system clocks, so a debugger that passes through Run-Test/Idle for one TCK betwe
 scans (OpenOCD's default) always captures READY=1. Going from Update-DR straight
 to Select-DR-Scan leaves as few as two rising TCK edges for the ack synchronizer
 and may capture READY=0.
+
+External boundary-scan port
+---------------------------
+
+With EXT_BSCAN = 1 imp-watch's TAP drives a boundary register outside the block.
+Every port signal is in the TCK domain:
+
+=================== ===================================================================
+signal              value
+=================== ===================================================================
+bscan_select_o      IR = EXTEST or SAMPLE/PRELOAD (a decode of the falling-edge IR)
+bscan_reset_o       TAP state Test-Logic-Reset (Moore decode)
+bscan_capture_dr_o  Capture-DR AND bscan_select_o
+bscan_shift_dr_o    Shift-DR AND bscan_select_o
+bscan_update_dr_o   Update-DR AND bscan_select_o
+bscan_tdi_o         ``tdi_i``
+bscan_tdo_i         the external register's bit nearest TDO; imp-watch's TDO flop takes it
+                    on falling TCK while the external register is selected
+bscan_extest_o      falling-edge flop: 1 while the IR holds EXTEST
+bscan_clamp_o       falling-edge flop: 1 while the IR holds CLAMP
+bscan_highz_o       falling-edge flop: 1 while the IR holds HIGHZ
+=================== ===================================================================
+
+The external register captures on the rising edge leaving Capture-DR, shifts on
+each rising edge in Shift-DR and updates on the falling edge in Update-DR.
+imp-watch counts nothing for it: whatever the number of shifts, the Update-DR
+decode is given (IEEE 1149.1 has no length check), and no JTAG length event is
+raised. SAMPLE/PRELOAD raises no mode line. CLAMP and HIGHZ put BYPASS between TDI
+and TDO while their mode line is 1.
+
+The mode lines load on the falling TCK edge in Update-IR, from the decode of the
+value the IR loads on the same edge, so each is valid from that Update-IR to the
+falling edge of the next Update-IR. The falling edge in Test-Logic-Reset clears
+all three (the IR becomes IDCODE), and ``trst_ni`` low clears them
+asynchronously; either returns the external pins to function. At most one is 1.
+With EXT_BSCAN = 0 every port output is 0 and ``bscan_tdo_i`` is not read.
+
+The decodes are steady across the edges that use them: the state decodes change
+just after a rising edge, ``bscan_select_o`` only at a falling edge in Update-IR
+or Test-Logic-Reset. ``bscan_tdo_i`` has half a TCK period, from the rising edge
+that shifts the external register to the falling edge that retimes it, for the
+external register's clock-to-output and the wiring. TDO stays a falling-TCK flop.
+
+::
+
+   TCK       /~~~\___/~~~\___/~~~\___/~~~\___/~~~\___ ..     /~~~\___/~~~\___/~~~\___/~~~\___
+   state     |Upd-IR |Sel-DR |Cap-DR |Sh-DR  |Sh-DR  |..     |Sh-DR  |Ex1-DR |Upd-DR |RTI
+   extest    ____/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   select    ____/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   capture   ________________/~~~~~~~\_______________________________________________________
+   shift     ________________________/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\_______________________
+   update    ________________________________________________________________/~~~~~~~\_______
+   tdo_i     xxxxxxxxxxxxxxxxxxxxxxxx|bit 0  |bit 1  | ..    |last   |xxxxxxxxxxxxxxxxxxxxxxx
+   tdo       xxxxxxxxxxxxxxxxxxxxxxxxxxxx|bit 0  |bit 1  | ..    |last   |xxxxxxxxxxxxxxxxxxx
+
+Eight characters per TCK period. The mode line and ``bscan_select_o`` change at
+the falling edge in Update-IR; the external register captures on the rising edge
+leaving Capture-DR, so ``bscan_tdo_i`` shows its bit 0 from there and imp-watch's
+``tdo_o`` from the next falling edge; the update edge is the falling edge in
+Update-DR.
 
 Access window
 -------------
@@ -576,6 +660,10 @@ select Update-DR after a count other than 4                  select unchanged; J
 finds a request in flight
 unimplemented chain number                                   one-bit chain, captures 0
 unassigned opcode                                            BYPASS
+EXTEST, SAMPLE/PRELOAD, CLAMP, HIGHZ with EXT_BSCAN = 0      BYPASS; port outputs stay 0
+external boundary register Update-DR after any count         update decode given; no JTAG length event
+TRST_n low or Test-Logic-Reset in EXTEST, CLAMP or HIGHZ     mode lines 0 (asynchronously, or at the
+                                                             falling edge in Test-Logic-Reset)
 reserved address                                             reads 0; write ignored
 SPI frame cut short by CS_n, longer than 40 bits, or with a  dropped; ERROR in the next response;
 leading 1                                                    SPI_FRAME
@@ -620,10 +708,13 @@ iw_tap_fsm
    ``tf_shift_dr_o``, ``tf_update_dr_o``, ``tf_capture_ir_o``, ``tf_shift_ir_o``,
    ``tf_update_ir_o``.
 
-iw_tap_regs #(IDCODE_VALUE)
+iw_tap_regs #(IDCODE_VALUE, EXT_BSCAN)
    in: ``tck_i``, ``trst_ni``, ``tdi_i``, the seven decodes of iw_tap_fsm (same
    names with ``_i``), ``jc_ready_i`` (READY as it stands), ``js_rsp_i[36:0]``
-   (JTAG response, system flops). out: ``tdo_o``, ``tdo_oe_o``,
+   (JTAG response, system flops), ``bscan_tdo_i``. out: ``tdo_o``, ``tdo_oe_o``,
+   ``tr_bscan_select_o``, ``tr_bscan_extest_o``, ``tr_bscan_clamp_o``,
+   ``tr_bscan_highz_o`` (the external port's select and mode lines; 0 with
+   EXT_BSCAN = 0),
    ``tr_record_o[37:0]`` (debug chain shift register), ``tr_launch_o`` (in
    Update-DR of the debug chain with count 38 and READY captured 1),
    ``tr_overrun_o`` (in Update-DR of the debug chain with count 38 and READY
