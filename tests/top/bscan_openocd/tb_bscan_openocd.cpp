@@ -1,0 +1,655 @@
+// OpenOCD as the probe of imp_bscan: the simulation serves OpenOCD's remote_bitbang
+// protocol on a loopback port, OpenOCD runs an EXTEST sequence (irscan, drscan) from
+// tests/cases/bscan_openocd, and the pins are compared with the reference model
+// (ib_model.h) after every pin change; the pins after each update and the IB_ lines'
+// captures are also checked against the patterns of the script and the
+// specification's tables (default configuration).
+#include <arpa/inet.h>
+#include <fcntl.h>
+#include <netinet/in.h>
+#include <poll.h>
+#include <signal.h>
+#include <sys/socket.h>
+#include <sys/wait.h>
+#include <unistd.h>
+#include <verilated.h>
+
+#include <cerrno>
+#include <chrono>
+#include <cstring>
+#include <fstream>
+#include <memory>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vimp_bscan.h"
+#include "ib_model.h"
+#include "iw_sim.h"
+#include "iw_tap.h"
+
+namespace {
+
+namespace tap = iw::tap;
+constexpr uint64_t kTckHalfMinPs = 10000;  // TCK at most 50 MHz
+
+uint64_t mask_of(int width) { return width >= 64 ? ~uint64_t{0} : (uint64_t{1} << width) - 1; }
+
+// A pin snapshot at the falling edge of an Update-IR or a boundary Update-DR.
+struct Event {
+  bool ir;
+  uint32_t ir_value;  // IR after the edge
+  ib::Pins pins;
+};
+
+class Bench {
+ public:
+  Bench(int argc, char** argv)
+      : ctx_(new VerilatedContext),
+        args_(argc, argv),
+        rng_(args_.num("seed", 1)),
+        chk_("bscan_openocd"),
+        wd_(chk_, args_.num("max_edges", 2000000)),
+        cfg_(ib::Config::standard()),
+        model_(cfg_) {
+    ctx_->commandArgs(argc, argv);
+    ctx_->fatalOnError(false);
+    dut_.reset(new Vimp_bscan(ctx_.get()));
+    half_ps_ = args_.num("tck_half_ps", kTckHalfMinPs);
+  }
+  ~Bench() { dut_->final(); }
+  int run();
+
+ private:
+  void eval() {
+    ctx_->time(now_ps_);
+    chk_.set_time(now_ps_);
+    dut_->eval();
+  }
+  ib::Inputs effective() const {
+    ib::Inputs e = in_;
+    e.pad_bidir_in = ib::pad_feedback(model_.pins(in_), board_, cfg_.num_bidir);
+    return e;
+  }
+  ib::Pins dut_pins() const {
+    ib::Pins p;
+    p.core_in = uint64_t(dut_->core_in_o);
+    p.pad_out = uint64_t(dut_->pad_out_o);
+    p.pad_out_en = uint64_t(dut_->pad_out_en_o);
+    p.core_bidir_in = uint64_t(dut_->core_bidir_in_o);
+    p.pad_bidir_out = uint64_t(dut_->pad_bidir_out_o);
+    p.pad_bidir_en = uint64_t(dut_->pad_bidir_en_o);
+    return p;
+  }
+  // Inputs to the DUT, evaluated, pins compared with the model.
+  void settle(const char* where) {
+    ib::Inputs e = effective();
+    dut_->pad_in_i = e.pad_in;
+    dut_->core_out_i = e.core_out;
+    dut_->core_out_en_i = e.core_out_en;
+    dut_->core_bidir_out_i = e.core_bidir_out;
+    dut_->core_bidir_en_i = e.core_bidir_en;
+    dut_->pad_bidir_in_i = e.pad_bidir_in;
+    eval();
+    ib::Pins want = model_.pins(e), got = dut_pins();
+    if (got != want && ++pin_mismatch_ <= 10)
+      chk_.fail("%s (TAP state %X, IR 0x%X): pins %s, model %s", where, model_.state(),
+                model_.ir(), got.str().c_str(), want.str().c_str());
+    ++pin_compares_;
+  }
+  void power_up();
+  bool serve(char letter, std::string& reply);
+  void jtag_write(bool tck, bool tms, bool tdi);
+  void jtag_reset(bool trst, bool srst);
+  bool start_openocd(int port);
+  void read_openocd_output();
+  bool read_patterns();
+  void check_output();
+  ib::Pins from_pattern(uint64_t P) const;
+  uint64_t capture_expected() const;
+
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vimp_bscan> dut_;
+  iw::Args args_;
+  iw::Rng rng_;
+  iw::Checker chk_;
+  iw::Watchdog wd_;
+  ib::Config cfg_;
+  ib::Tap model_;
+  ib::Inputs in_;
+  uint64_t board_ = 0;
+
+  uint64_t now_ps_ = 0, half_ps_ = kTckHalfMinPs, last_change_ps_ = 0,
+           tck_half_min_ps_ = UINT64_MAX;
+  bool tck_ = false, tms_ = true, tdi_ = false, trst_n_ = true;
+  uint64_t letters_ = 0, writes_ = 0, reads_ = 0, resets_ = 0, trst_asserts_ = 0, blinks_ = 0,
+           bad_letters_ = 0, tdo_mismatch_ = 0, pin_mismatch_ = 0, pin_compares_ = 0, edges_ = 0;
+  bool quit_seen_ = false;
+  std::vector<Event> events_;
+  std::vector<uint64_t> patterns_;
+  uint64_t sample_capture_expected_ = 0, extest1_capture_expected_ = 0;
+  bool sample_captured_ = false, extest1_captured_ = false;
+
+  pid_t child_ = -1;
+  int out_fd_ = -1;
+  std::string output_;
+  int exit_status_ = -1;
+};
+
+void Bench::power_up() {
+  in_.pad_in = rng_.bits(64) & mask_of(cfg_.num_in);
+  in_.core_out = rng_.bits(64) & mask_of(cfg_.num_out);
+  in_.core_out_en = rng_.bits(64) & mask_of(cfg_.num_out_en);
+  in_.core_bidir_out = rng_.bits(64) & mask_of(cfg_.num_bidir);
+  in_.core_bidir_en = rng_.bits(64) & mask_of(cfg_.num_bidir);
+  board_ = rng_.bits(64) & mask_of(cfg_.num_bidir);
+  std::printf("inputs: pad_in %llX core_out %llX core_out_en %llX core_bidir_out %llX "
+              "core_bidir_en %llX board %llX\n",
+              (unsigned long long)in_.pad_in, (unsigned long long)in_.core_out,
+              (unsigned long long)in_.core_out_en, (unsigned long long)in_.core_bidir_out,
+              (unsigned long long)in_.core_bidir_en, (unsigned long long)board_);
+  dut_->tck_i = 0;
+  dut_->tms_i = 1;
+  dut_->tdi_i = 0;
+  dut_->trst_ni = 1;
+  eval();
+  dut_->trst_ni = 0;
+  model_.trst();
+  settle("power-up TRST_n");
+  now_ps_ += 20000;
+  dut_->trst_ni = 1;
+  settle("power-up TRST_n released");
+  last_change_ps_ = now_ps_;
+}
+
+// Expected pins in EXTEST from a pattern (bit p = position p), from the pin-mux table.
+ib::Pins Bench::from_pattern(uint64_t P) const {
+  ib::Pins p;
+  auto bit = [&](ib::CellKind kind, int pin) {
+    return (P >> cfg_.position_of(cfg_.cell_index(kind, pin))) & 1;
+  };
+  p.core_in = in_.pad_in;
+  for (int k = 0; k < cfg_.num_out; ++k) {
+    p.pad_out |= bit(ib::kOutput, k) << k;
+    p.pad_out_en |= bit(ib::kOutEn, cfg_.out_en_map[k]) << k;
+  }
+  for (int b = 0; b < cfg_.num_bidir; ++b) {
+    p.pad_bidir_out |= bit(ib::kBidirData, b) << b;
+    p.pad_bidir_en |= bit(ib::kBidirCtrl, b) << b;
+  }
+  p.core_bidir_in = ib::pad_feedback(p, board_, cfg_.num_bidir);
+  return p;
+}
+
+// What Capture-DR of the boundary register loads with the pins as they stand now.
+uint64_t Bench::capture_expected() const {
+  ib::Inputs e = effective();
+  uint64_t v = 0;
+  for (int p = 0; p < cfg_.length(); ++p) {
+    int c = cfg_.chain_order[p], n = cfg_.pin(c);
+    uint64_t src = 0;
+    switch (cfg_.kind(c)) {
+      case ib::kInput: src = e.pad_in; break;
+      case ib::kOutput: src = e.core_out; break;
+      case ib::kOutEn: src = e.core_out_en; break;
+      case ib::kBidirData: src = e.pad_bidir_in; break;
+      default: src = e.core_bidir_en; break;
+    }
+    v |= ((src >> n) & 1) << p;
+  }
+  return v;
+}
+
+void Bench::jtag_write(bool tck, bool tms, bool tdi) {
+  ++writes_;
+  uint64_t t = last_change_ps_ + half_ps_ + rng_.range(0, 999);
+  if (t > now_ps_) now_ps_ = t;
+  bool rise = tck && !tck_, fall = !tck && tck_;
+  if (rise || fall) {
+    uint64_t half = now_ps_ - last_change_ps_;
+    if (half < tck_half_min_ps_) tck_half_min_ps_ = half;
+    wd_.tick();
+    ++edges_;
+  }
+  // TMS and TDI settle before a rising TCK and change after a falling one.
+  if (rise) {
+    tms_ = tms;
+    tdi_ = tdi;
+    dut_->tms_i = tms;
+    dut_->tdi_i = tdi;
+    eval();
+    if (trst_n_) {
+      int before = model_.state();
+      if (before == tap::kCaptureDr && model_.boundary_selected()) {
+        uint64_t cap = capture_expected();
+        // The scans of the script, in order: SAMPLE, then the first EXTEST scan.
+        if (!sample_captured_ && model_.ir() == ib::kIrSample) {
+          sample_captured_ = true;
+          sample_capture_expected_ = cap;
+        } else if (sample_captured_ && !extest1_captured_ && model_.ir() == ib::kIrExtest) {
+          extest1_captured_ = true;
+          extest1_capture_expected_ = cap;
+        }
+      }
+      model_.rising(tms, tdi, effective());
+    }
+    tck_ = true;
+    dut_->tck_i = 1;
+    settle("rising TCK");
+  } else {
+    tck_ = tck;
+    dut_->tck_i = tck;
+    if (fall && trst_n_) model_.falling();
+    settle(fall ? "falling TCK" : "TCK unchanged");
+    if (fall && trst_n_) {
+      if (bool(dut_->tdo_oe_o) != model_.tdo_oe() && ++tdo_mismatch_ <= 5)
+        chk_.fail("falling TCK in state %X: tdo_oe_o %d, model %d", model_.state(), dut_->tdo_oe_o,
+                  model_.tdo_oe());
+      if (model_.state() == tap::kUpdateIr) events_.push_back({true, model_.ir(), dut_pins()});
+      if (model_.state() == tap::kUpdateDr && model_.boundary_selected())
+        events_.push_back({false, model_.ir(), dut_pins()});
+    }
+    tms_ = tms;
+    tdi_ = tdi;
+    dut_->tms_i = tms;
+    dut_->tdi_i = tdi;
+    eval();
+  }
+  last_change_ps_ = now_ps_;
+}
+
+void Bench::jtag_reset(bool trst, bool srst) {
+  ++resets_;
+  if (srst) chk_.fail("OpenOCD asserted SRST; the configuration has no system reset");
+  now_ps_ = std::max(now_ps_, last_change_ps_ + half_ps_);
+  if (trst && trst_n_) ++trst_asserts_;
+  trst_n_ = !trst;
+  dut_->trst_ni = trst_n_;
+  if (trst) model_.trst();
+  settle(trst ? "TRST_n asserted" : "TRST_n released");
+  last_change_ps_ = now_ps_;
+}
+
+bool Bench::serve(char letter, std::string& reply) {
+  ++letters_;
+  if (letter >= '0' && letter <= '7') {
+    int v = letter - '0';
+    jtag_write(v & 4, v & 2, v & 1);
+    return true;
+  }
+  switch (letter) {
+    case 'R': {
+      ++reads_;
+      // OpenOCD samples TDO with TCK low, after the falling edge: the retime flop.
+      if (model_.tdo_oe()) {
+        if (bool(dut_->tdo_o) != model_.tdo() && ++tdo_mismatch_ <= 5)
+          chk_.fail("TDO read in state %X (IR 0x%X): %d, model %d", model_.state(), model_.ir(),
+                    dut_->tdo_o, model_.tdo());
+        chk_.count_check();
+      }
+      reply.push_back(dut_->tdo_o ? '1' : '0');
+      return true;
+    }
+    case 'r': jtag_reset(false, false); return true;
+    case 's': jtag_reset(false, true); return true;
+    case 't': jtag_reset(true, false); return true;
+    case 'u': jtag_reset(true, true); return true;
+    case 'B':
+    case 'b': ++blinks_; return true;
+    case 'Q': quit_seen_ = true; return false;
+    default:
+      if (++bad_letters_ <= 5) chk_.fail("unexpected remote_bitbang letter 0x%02X", letter & 0xFF);
+      return true;
+  }
+}
+
+// The 13-bit drscan values of the script, in order.
+bool Bench::read_patterns() {
+  std::string path = args_.str("cfg_dir", "tests/cases/bscan_openocd") + "/extest.cfg";
+  std::ifstream f(path);
+  if (!f) {
+    chk_.fail("cannot read %s", path.c_str());
+    return false;
+  }
+  std::string line, key = "drscan ib.tap 13 ";
+  while (std::getline(f, line)) {
+    if (line.find('#') != std::string::npos && line.find('#') < line.find(key)) continue;
+    size_t at = line.find(key);
+    if (at == std::string::npos) continue;
+    patterns_.push_back(std::strtoull(line.c_str() + at + key.size(), nullptr, 0));
+  }
+  IW_CHECK(chk_, patterns_.size() == 3, "%s: %zu drscan lines of 13 bits, expected 3", path.c_str(),
+           patterns_.size());
+  return patterns_.size() == 3;
+}
+
+bool Bench::start_openocd(int port) {
+  std::string dir = args_.str("cfg_dir", "tests/cases/bscan_openocd");
+  std::string cfg_target = dir + "/imp_bscan.cfg", cfg_script = dir + "/extest.cfg";
+  for (const std::string& f : {cfg_target, cfg_script})
+    if (access(f.c_str(), R_OK) != 0) {
+      chk_.fail("OpenOCD configuration %s is missing", f.c_str());
+      return false;
+    }
+  std::string exe = args_.str("openocd", "openocd");
+  std::string port_cmd = "remote_bitbang port " + std::to_string(port);
+  int fds[2];
+  if (pipe(fds) != 0) {
+    chk_.fail("pipe: %s", std::strerror(errno));
+    return false;
+  }
+  std::fflush(stdout);
+  child_ = fork();
+  if (child_ < 0) {
+    chk_.fail("fork: %s", std::strerror(errno));
+    return false;
+  }
+  if (child_ == 0) {
+    dup2(fds[1], 1);
+    dup2(fds[1], 2);
+    close(fds[0]);
+    close(fds[1]);
+    execlp(exe.c_str(), exe.c_str(), "-f", cfg_target.c_str(), "-c", port_cmd.c_str(), "-f",
+           cfg_script.c_str(), (char*)nullptr);
+    std::fprintf(stderr, "IB_EXEC_FAILED %s: %s\n", exe.c_str(), std::strerror(errno));
+    _exit(127);
+  }
+  close(fds[1]);
+  out_fd_ = fds[0];
+  fcntl(out_fd_, F_SETFL, O_NONBLOCK);
+  std::printf("openocd started: %s -f %s -c \"%s\" -f %s\n", exe.c_str(), cfg_target.c_str(),
+              port_cmd.c_str(), cfg_script.c_str());
+  return true;
+}
+
+void Bench::read_openocd_output() {
+  char buf[4096];
+  for (;;) {
+    ssize_t n = read(out_fd_, buf, sizeof buf);
+    if (n > 0) {
+      output_.append(buf, size_t(n));
+      continue;
+    }
+    if (n == 0) {
+      close(out_fd_);
+      out_fd_ = -1;
+    }
+    return;
+  }
+}
+
+// One IB_ line with one hexadecimal field; false (with the reason) when it is missing,
+// repeated or not a number.
+bool parse_field(const std::string& output, const std::string& tag, uint64_t& value,
+                 std::string& why) {
+  std::istringstream lines(output);
+  std::string line, found;
+  int hits = 0;
+  while (std::getline(lines, line)) {
+    size_t at = line.find(tag + " ");
+    if (at == std::string::npos) continue;
+    ++hits;
+    found = line.substr(at + tag.size() + 1);
+  }
+  if (hits != 1) {
+    why = hits == 0 ? "missing" : "printed " + std::to_string(hits) + " times";
+    return false;
+  }
+  std::istringstream words(found);
+  std::string word, extra;
+  words >> word;
+  if (words >> extra) {
+    why = "more than one field";
+    return false;
+  }
+  std::string digits = word;
+  if (digits.size() > 2 && digits[0] == '0' && (digits[1] == 'x' || digits[1] == 'X'))
+    digits = digits.substr(2);
+  if (digits.empty() || digits.size() > 16 ||
+      digits.find_first_not_of("0123456789abcdefABCDEF") != std::string::npos) {
+    why = "field '" + word + "' is not hexadecimal";
+    return false;
+  }
+  value = std::strtoull(digits.c_str(), nullptr, 16);
+  return true;
+}
+
+void Bench::check_output() {
+  uint64_t v = 0;
+  std::string why;
+  auto get = [&](const char* tag) {
+    bool ok = parse_field(output_, tag, v, why);
+    IW_CHECK(chk_, ok, "OpenOCD line %s: %s", tag, why.c_str());
+    return ok;
+  };
+  if (get("IB_IDCODE"))
+    IW_CHECK(chk_, v == cfg_.idcode, "IDCODE 0x%08llX, expected 0x%08X", (unsigned long long)v,
+             cfg_.idcode);
+  IW_CHECK(chk_, sample_captured_ && extest1_captured_, "the script's SAMPLE and EXTEST captures "
+           "were not both seen at the pins");
+  if (get("IB_SAMPLE"))
+    IW_CHECK(chk_, v == sample_capture_expected_, "SAMPLE captured 0x%04llX, expected 0x%04llX",
+             (unsigned long long)v, (unsigned long long)sample_capture_expected_);
+  if (get("IB_EXTEST1"))
+    IW_CHECK(chk_, v == extest1_capture_expected_, "first EXTEST scan captured 0x%04llX, expected 0x%04llX",
+             (unsigned long long)v, (unsigned long long)extest1_capture_expected_);
+  if (get("IB_EXTEST2")) {
+    // The second EXTEST capture sees the pins as the first scan drove them.
+    ib::Inputs e = in_;
+    ib::Pins driven = from_pattern(patterns_.size() == 3 ? patterns_[1] : 0);
+    e.pad_bidir_in = driven.core_bidir_in;
+    uint64_t want = 0;
+    for (int p = 0; p < cfg_.length(); ++p) {
+      int c = cfg_.chain_order[p], n = cfg_.pin(c);
+      uint64_t src = cfg_.kind(c) == ib::kInput      ? e.pad_in
+                     : cfg_.kind(c) == ib::kOutput   ? e.core_out
+                     : cfg_.kind(c) == ib::kOutEn    ? e.core_out_en
+                     : cfg_.kind(c) == ib::kBidirData ? e.pad_bidir_in
+                                                      : e.core_bidir_en;
+      want |= ((src >> n) & 1) << p;
+    }
+    IW_CHECK(chk_, v == want, "second EXTEST scan captured 0x%04llX, expected 0x%04llX",
+             (unsigned long long)v, (unsigned long long)want);
+  }
+  if (get("IB_BYPASS"))
+    IW_CHECK(chk_, v == 0, "BYPASS captured %llu, expected 0", (unsigned long long)v);
+
+  std::istringstream lines(output_);
+  std::string line;
+  int errors = 0;
+  while (std::getline(lines, line))
+    if (line.rfind("Error", 0) == 0 || line.find("IB_EXEC_FAILED") != std::string::npos) {
+      if (++errors <= 5) chk_.fail("OpenOCD: %s", line.c_str());
+    }
+  chk_.count_check();
+  IW_CHECK(chk_, exit_status_ == 0, "OpenOCD exit status %d, expected 0", exit_status_);
+}
+
+int Bench::run() {
+  signal(SIGPIPE, SIG_IGN);
+  power_up();
+  bool have_patterns = read_patterns();
+
+  int lsock = socket(AF_INET, SOCK_STREAM, 0);
+  sockaddr_in addr{};
+  addr.sin_family = AF_INET;
+  addr.sin_addr.s_addr = htonl(INADDR_LOOPBACK);
+  addr.sin_port = 0;
+  socklen_t alen = sizeof addr;
+  if (lsock < 0 || bind(lsock, (sockaddr*)&addr, sizeof addr) != 0 || listen(lsock, 1) != 0 ||
+      getsockname(lsock, (sockaddr*)&addr, &alen) != 0) {
+    chk_.fail("loopback socket: %s", std::strerror(errno));
+    return chk_.finish();
+  }
+  int port = ntohs(addr.sin_port);
+  std::printf("remote_bitbang on 127.0.0.1:%d\n", port);
+  bool started = start_openocd(port);
+  IW_CHECK(chk_, started, "OpenOCD did not start");
+  auto t0 = std::chrono::steady_clock::now();
+  double timeout_s = args_.real("timeout_s", 30.0);
+  int conn = -1;
+  bool connected = false, timed_out = false, child_done = !started;
+  std::string reply;
+  while (started) {
+    double elapsed = std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+    if (elapsed > timeout_s) {
+      timed_out = true;
+      break;
+    }
+    if (wd_.expired()) break;
+    if (!child_done) {
+      int status;
+      if (waitpid(child_, &status, WNOHANG) == child_) {
+        exit_status_ = WIFEXITED(status) ? WEXITSTATUS(status) : 128 + WTERMSIG(status);
+        child_done = true;
+      }
+    }
+    if (child_done && out_fd_ < 0 && conn < 0) break;
+    pollfd pfd[2];
+    int n = 0;
+    int sock_fd = conn >= 0 ? conn : (connected ? -1 : lsock);
+    if (sock_fd >= 0) pfd[n++] = {sock_fd, POLLIN, 0};
+    int out_index = -1;
+    if (out_fd_ >= 0) {
+      out_index = n;
+      pfd[n++] = {out_fd_, POLLIN, 0};
+    }
+    if (n == 0) {
+      usleep(2000);
+      continue;
+    }
+    poll(pfd, nfds_t(n), 50);
+    if (out_index >= 0 && (pfd[out_index].revents & (POLLIN | POLLHUP))) read_openocd_output();
+    if (sock_fd >= 0 && (pfd[0].revents & (POLLIN | POLLHUP | POLLERR))) {
+      if (sock_fd == lsock) {
+        conn = accept(lsock, nullptr, nullptr);
+        if (conn >= 0) {
+          connected = true;
+          close(lsock);
+          lsock = -1;
+        }
+        continue;
+      }
+      char buf[8192];
+      ssize_t got = recv(conn, buf, sizeof buf, 0);
+      if (got <= 0) {
+        close(conn);
+        conn = -1;
+        continue;
+      }
+      reply.clear();
+      bool open = true;
+      for (ssize_t i = 0; i < got && open && !wd_.expired(); ++i) open = serve(buf[i], reply);
+      size_t sent = 0;
+      while (sent < reply.size()) {
+        ssize_t w = send(conn, reply.data() + sent, reply.size() - sent, MSG_NOSIGNAL);
+        if (w <= 0) break;
+        sent += size_t(w);
+      }
+      if (!open) {
+        close(conn);
+        conn = -1;
+      }
+    }
+  }
+  if (lsock >= 0) close(lsock);
+  if (conn >= 0) close(conn);
+  if (!child_done && child_ > 0) {
+    kill(child_, SIGTERM);
+    int status = 0;
+    pid_t r = 0;
+    for (int i = 0; i < 100 && r == 0; ++i) {
+      usleep(10000);
+      r = waitpid(child_, &status, WNOHANG);
+    }
+    if (r == 0) {
+      kill(child_, SIGKILL);
+      waitpid(child_, &status, 0);
+      std::printf("openocd did not stop on SIGTERM; killed\n");
+    }
+  }
+  if (out_fd_ >= 0) {
+    read_openocd_output();
+    if (out_fd_ >= 0) close(out_fd_);
+  }
+  double wall = std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+
+  std::printf("---- OpenOCD output ----\n%s", output_.c_str());
+  if (!output_.empty() && output_.back() != '\n') std::printf("\n");
+  std::printf("---- end of OpenOCD output ----\n");
+
+  IW_CHECK(chk_, !timed_out, "time-out: OpenOCD not done after %g s", timeout_s);
+  IW_CHECK(chk_, !wd_.expired(), "TCK edge watchdog expired");
+  IW_CHECK(chk_, connected, "OpenOCD never connected");
+  IW_CHECK(chk_, quit_seen_, "OpenOCD never sent Quit");
+  IW_CHECK(chk_, reads_ > 0, "OpenOCD read no TDO bit");
+  IW_CHECK(chk_, trst_asserts_ >= 1, "the script's TRST_n pulse never reached the pins");
+  IW_CHECK(chk_, bad_letters_ == 0, "%llu unexpected letters", (unsigned long long)bad_letters_);
+  IW_CHECK(chk_, tdo_mismatch_ == 0, "%llu TDO or tdo_oe_o mismatches", (unsigned long long)tdo_mismatch_);
+  IW_CHECK(chk_, pin_mismatch_ == 0, "%llu of %llu pin compares differ from the model",
+           (unsigned long long)pin_mismatch_, (unsigned long long)pin_compares_);
+  IW_CHECK(chk_, tck_half_min_ps_ >= kTckHalfMinPs, "TCK half period %llu ps, shorter than 10 ns",
+           (unsigned long long)tck_half_min_ps_);
+  IW_CHECK(chk_, !ctx_->gotFinish(), "the simulation stopped ($finish or a failed assertion)");
+  IW_CHECK(chk_, ctx_->errorCount() == 0, "%d assertion failures in the bound checkers",
+           int(ctx_->errorCount()));
+  check_output();
+
+  // The pins at the script's updates: SAMPLE's Update-DR leaves them in function;
+  // EXTEST's Update-IR drives the preload; each EXTEST Update-DR its pattern; BYPASS's
+  // Update-IR returns them to function.
+  if (have_patterns) {
+    std::vector<const Event*> extest_ir, extest_dr, sample_dr, bypass_ir;
+    for (const Event& e : events_) {
+      if (e.ir && e.ir_value == ib::kIrExtest) extest_ir.push_back(&e);
+      if (e.ir && e.ir_value == ib::kIrBypass) bypass_ir.push_back(&e);
+      if (!e.ir && e.ir_value == ib::kIrExtest) extest_dr.push_back(&e);
+      if (!e.ir && e.ir_value == ib::kIrSample) sample_dr.push_back(&e);
+    }
+    ib::Pins function;
+    function.core_in = in_.pad_in;
+    function.pad_out = in_.core_out;
+    for (int k = 0; k < cfg_.num_out; ++k)
+      function.pad_out_en |= ((in_.core_out_en >> cfg_.out_en_map[k]) & 1) << k;
+    function.pad_bidir_out = in_.core_bidir_out;
+    function.pad_bidir_en = in_.core_bidir_en;
+    function.core_bidir_in = ib::pad_feedback(function, board_, cfg_.num_bidir);
+    IW_CHECK(chk_, sample_dr.size() == 1 && extest_ir.size() == 1 && extest_dr.size() == 2 &&
+                       !bypass_ir.empty(),
+             "updates seen: %zu SAMPLE Update-DR, %zu EXTEST Update-IR, %zu EXTEST Update-DR, "
+             "%zu BYPASS Update-IR; expected 1, 1, 2 and at least 1",
+             sample_dr.size(), extest_ir.size(), extest_dr.size(), bypass_ir.size());
+    if (sample_dr.size() == 1)
+      IW_CHECK(chk_, sample_dr[0]->pins == function, "after the PRELOAD Update-DR: pins %s, expected %s",
+               sample_dr[0]->pins.str().c_str(), function.str().c_str());
+    if (extest_ir.size() == 1) {
+      ib::Pins want = from_pattern(patterns_[0]);
+      IW_CHECK(chk_, extest_ir[0]->pins == want, "at EXTEST's Update-IR: pins %s, expected %s",
+               extest_ir[0]->pins.str().c_str(), want.str().c_str());
+    }
+    for (size_t i = 0; i < extest_dr.size() && i < 2; ++i) {
+      ib::Pins want = from_pattern(patterns_[1 + i]);
+      IW_CHECK(chk_, extest_dr[i]->pins == want, "after EXTEST scan %zu: pins %s, expected %s",
+               i + 1, extest_dr[i]->pins.str().c_str(), want.str().c_str());
+    }
+    if (!bypass_ir.empty())
+      IW_CHECK(chk_, bypass_ir.back()->pins == function, "at BYPASS's Update-IR: pins %s, expected %s",
+               bypass_ir.back()->pins.str().c_str(), function.str().c_str());
+  }
+
+  std::printf("MEASURE tck_half_min_ps=%llu tck_edges=%llu\n", (unsigned long long)tck_half_min_ps_,
+              (unsigned long long)edges_);
+  std::printf("MEASURE bitbang_writes=%llu reads=%llu resets=%llu trst=%llu blinks=%llu\n",
+              (unsigned long long)writes_, (unsigned long long)reads_,
+              (unsigned long long)resets_, (unsigned long long)trst_asserts_,
+              (unsigned long long)blinks_);
+  std::printf("MEASURE wall_s=%.2f\n", wall);
+  return chk_.finish();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  return bench.run();
+}
