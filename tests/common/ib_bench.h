@@ -39,7 +39,10 @@ constexpr uint64_t kTckPs = 20000;  // 50 MHz, the rated TCK
 template <class Top>
 class Bench {
  public:
-  Bench(int argc, char** argv, const std::string& name, const Config& config)
+  // start() powers the block up; a bench with other clocks and resets sets its hooks
+  // first.
+  Bench(int argc, char** argv, const std::string& name, const Config& config,
+        Host host = kStandalone)
       : args(argc, argv),
         rng(args.num("seed", 1)),
         chk(name),
@@ -47,7 +50,7 @@ class Bench {
         timers(sched),
         jtag(sched, timers, chk, args.num("tck_ps", kTckPs), args.num("tck_ps", kTckPs) / 20),
         cfg(config),
-        model(config),
+        model(config, host),
         ctx_(new VerilatedContext),
         wd_(chk, args.num("max_edges", 4000000)) {
     ctx_->commandArgs(argc, argv);
@@ -62,8 +65,8 @@ class Bench {
       ++trsts;
       settle("TRST_n asserted");
     };
-    power_up();
   }
+  void start() { power_up(); }
   ~Bench() {
     dut->final();
     delete dut;
@@ -134,6 +137,11 @@ class Bench {
     jtag.trst_pulse(rng.range(1000, 9000), rng.range(2000, 30000));
     run();
   }
+  // Runs the scheduler for ps (the bench's other clocks and timers; TCK as queued).
+  void run_ps(uint64_t ps) {
+    uint64_t end = sched.now() + ps;
+    while (sched.now() < end && !wd_.expired() && !stopped_) step();
+  }
   void idle(int n) {
     jtag.idle_cycles(n);
     run();
@@ -185,6 +193,12 @@ class Bench {
   // Called after each rising and each falling TCK edge (after the model and the pins
   // were compared).
   std::function<void(bool rising)> on_tck;
+  // Edges of the bench's other scheduler clocks; returns true when it took the edge.
+  std::function<bool(const iw::Scheduler::Edge&)> on_other_edge;
+  // Called in power-up with TRST_n low, before it is released.
+  std::function<void()> during_reset;
+  // TDO checks skipped because the model does not hold the register's contents.
+  uint64_t tdo_unmodelled = 0;
 
  private:
   void write_inputs() {
@@ -225,6 +239,7 @@ class Bench {
     jtag.force_trst(false);
     model.trst();
     settle("power-up TRST_n");
+    if (during_reset) during_reset();
     dut->trst_ni = 1;
     jtag.force_trst(true);
     settle("power-up TRST_n released");
@@ -259,7 +274,8 @@ class Bench {
         IW_CHECK(chk, bool(dut->tdo_oe_o) == model.tdo_oe(),
                  "falling TCK in TAP state %X: tdo_oe_o %d, model %d", model.state(),
                  dut->tdo_oe_o, model.tdo_oe());
-        if (model.tdo_oe())
+        if (model.tdo_oe() && !model.tdo_known()) ++tdo_unmodelled;
+        if (model.tdo_oe() && model.tdo_known())
           IW_CHECK(chk, bool(dut->tdo_o) == model.tdo(),
                    "falling TCK in TAP state %X (IR 0x%X): tdo_o %d, model %d", model.state(),
                    model.ir(), dut->tdo_o, model.tdo());
@@ -269,6 +285,8 @@ class Bench {
       dut->tms_i = jtag.tms();
       dut->tdi_i = jtag.tdi();
       dut->eval();
+    } else if (on_other_edge && on_other_edge(e)) {
+      // taken by the bench's hook
     } else if (timers.handle(e)) {
       if (jtag.pin_change_) {
         jtag.pin_change_ = false;

@@ -238,7 +238,10 @@ Pins Chain::pins(const Modes& m, const Inputs& in) const {
 
 // ---- Tap --------------------------------------------------------------------------
 
-Tap::Tap(const Config& config) : cfg_(config), chain_(config), id_shift_(config.idcode) { trst(); }
+Tap::Tap(const Config& config, Host host)
+    : cfg_(config), host_(host), chain_(config), id_shift_(config.idcode) {
+  trst();
+}
 
 void Tap::trst() {
   state_ = iw::tap::kReset;
@@ -246,9 +249,21 @@ void Tap::trst() {
   modes_ = Modes{};
   bypass_ = false;
   id_shift_ = cfg_.idcode;
+  select_ = 0;
+  sel_shift_ = 0;
+  count_ = 0;
   chain_.trst();
   tdo_ = false;
   tdo_oe_ = false;
+}
+
+int Tap::length_of(uint32_t ir) const {
+  if (host_ != kStandalone) {
+    if (ir == kIrScanN) return kSelLen;
+    if (ir == kIrIntest) return select_ == kChainDebug ? kDebugLen : 1;
+    if (host_ == kWatchNoExt && (ir == kIrExtest || ir == kIrSample)) return 1;
+  }
+  return dr_length(ir, cfg_);
 }
 
 Modes Tap::decode(uint32_t ir) {
@@ -269,6 +284,7 @@ bool Tap::selected_bit0() const {
   if (state_ == iw::tap::kShiftIr) return ir_shift_ & 1;
   if (boundary_selected()) return chain_.tdo();
   if (ir_ == kIrIdcode) return id_shift_ & 1;
+  if (host_ != kStandalone && ir_ == kIrScanN) return sel_shift_ & 1;
   return bypass_;
 }
 
@@ -278,13 +294,18 @@ void Tap::rising(bool tms, bool tdi, const Inputs& in) {
     case kCaptureIr: ir_shift_ = kIrCapture; break;
     case kShiftIr: ir_shift_ = (ir_shift_ >> 1) | (uint32_t(tdi) << (kIrLen - 1)); break;
     case kCaptureDr:
+      count_ = 0;
       if (boundary_selected()) chain_.capture(in);
       else if (ir_ == kIrIdcode) id_shift_ = cfg_.idcode;
+      else if (host_ != kStandalone && ir_ == kIrScanN) sel_shift_ = kSelCapture;
       else bypass_ = false;
       break;
     case kShiftDr:
+      if (count_ < 63) ++count_;
       if (boundary_selected()) chain_.shift(tdi);
       else if (ir_ == kIrIdcode) id_shift_ = (id_shift_ >> 1) | (uint32_t(tdi) << 31);
+      else if (host_ != kStandalone && ir_ == kIrScanN)
+        sel_shift_ = (sel_shift_ >> 1) | (uint32_t(tdi) << (kSelLen - 1));
       else bypass_ = tdi;
       break;
     default: break;
@@ -298,13 +319,16 @@ void Tap::falling() {
   tdo_oe_ = state_ == kShiftDr || state_ == kShiftIr;
   if (state_ == kUpdateIr) {
     ir_ = ir_shift_;
-    modes_ = decode(ir_);
+    modes_ = host_ == kWatchNoExt ? Modes{} : decode(ir_);
   } else if (state_ == kUpdateDr) {
     if (boundary_selected()) chain_.update();
+    if (host_ != kStandalone && ir_ == kIrScanN && count_ == kSelLen) select_ = sel_shift_;
   } else if (state_ == kReset) {
     ir_ = kIrIdcode;
     modes_ = Modes{};
-    chain_.load_safe();
+    select_ = 0;
+    // Without the port its reset output is 0: the chain's update stage holds.
+    if (host_ != kWatchNoExt) chain_.load_safe();
   }
 }
 

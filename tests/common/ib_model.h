@@ -8,12 +8,19 @@
 #include <string>
 #include <vector>
 
+#include "iw_tap.h"
+
 namespace ib {
 
 // Opcodes of the specification's instruction table.
 constexpr uint32_t kIrExtest = 0x0, kIrSample = 0x3, kIrClamp = 0x5, kIrHighz = 0x7,
                    kIrIdcode = 0xE, kIrBypass = 0xF;
 constexpr uint32_t kIrCapture = 0x1;
+// imp-watch's own opcodes, for the model of its TAP as the host of the chain.
+constexpr uint32_t kIrScanN = 0x2, kIrIntest = 0xC;
+constexpr uint32_t kSelCapture = 0x8, kChainDebug = 2;
+constexpr int kSelLen = 4, kDebugLen = 38;
+constexpr uint32_t kWatchIdcode = 0x2A3B4C5Du;
 constexpr int kIrLen = 4;
 constexpr uint32_t kDefaultIdcode = 0x1B5C0A3Du;
 
@@ -106,11 +113,19 @@ class Chain {
   std::vector<bool> shift_, update_;
 };
 
-// The standalone imp_bscan: TAP state, IR, mode flops, BYPASS, IDCODE, the boundary
-// register and the TDO retime flops.
+// The TAP that drives the boundary register: imp_bscan's own (kStandalone), or
+// imp-watch's with the register on its external port (kWatchExt, EXT_BSCAN = 1) or with
+// no port (kWatchNoExt, EXT_BSCAN = 0: the four opcodes are BYPASS, the port's outputs
+// are 0). For imp-watch the select register and the one-bit chain are modelled; the
+// debug chain's contents are not (tdo_known() is false while it is between TDI and
+// TDO).
+enum Host { kStandalone, kWatchExt, kWatchNoExt };
+
+// TAP state, IR, mode flops, BYPASS, IDCODE, the boundary register and the TDO retime
+// flops.
 class Tap {
  public:
-  explicit Tap(const Config& config);
+  explicit Tap(const Config& config, Host host = kStandalone);
   // trst_ni low (asynchronous).
   void trst();
   // Rising TCK: the decodes of the state before the edge act, then the state moves.
@@ -125,18 +140,32 @@ class Tap {
   bool tdo_oe() const { return tdo_oe_; }
   const Chain& chain() const { return chain_; }
   Pins pins(const Inputs& in) const { return chain_.pins(modes_, in); }
-  bool boundary_selected() const { return ir_ == kIrExtest || ir_ == kIrSample; }
+  bool boundary_selected() const {
+    return host_ != kWatchNoExt && (ir_ == kIrExtest || ir_ == kIrSample);
+  }
+  bool debug_chain_selected() const {
+    return host_ != kStandalone && ir_ == kIrIntest && select_ == kChainDebug;
+  }
+  // False while TDO carries the debug chain, whose contents are not modelled.
+  bool tdo_known() const { return !debug_chain_selected() || state_ == iw::tap::kShiftIr; }
+  uint32_t select() const { return select_; }
+  Host host() const { return host_; }
 
   static Modes decode(uint32_t ir);
-  // Length of the register an opcode puts between TDI and TDO.
+  // Length of the register an opcode puts between TDI and TDO (standalone TAP).
   static int dr_length(uint32_t ir, const Config& config);
+  // The same for this TAP's host, with the select register as it stands.
+  int length_of(uint32_t ir) const;
 
  private:
   bool selected_bit0() const;
 
   Config cfg_;
+  Host host_;
   Chain chain_;
   int state_;
+  uint32_t select_ = 0, sel_shift_ = 0;
+  int count_ = 0;
   uint32_t ir_ = kIrIdcode, ir_shift_ = 0;
   Modes modes_;
   bool bypass_ = false;

@@ -55,6 +55,7 @@ class Test {
   Test(int argc, char** argv) : b_(argc, argv, "bscan_bsdl", Config::standard()) {}
 
   int run() {
+    b_.start();
     std::string path = b_.args.str("bsdl", "doc/imp_bscan.bsd");
     bsdl_ = ib::read_bsdl(path);
     for (const std::string& e : bsdl_.errors) b_.chk.fail("BSDL %s: %s", path.c_str(), e.c_str());
