@@ -41,6 +41,7 @@ class Scenarios {
     if (want("preload")) preload_extest();
     if (want("highz")) highz();
     if (want("clamp")) clamp();
+    if (want("pairs")) pairs();
     if (want("reset")) resets();
     if (want("random")) random_traffic();
     if (measured_boundary_ >= 0) std::printf("MEASURE boundary_length=%d\n", measured_boundary_);
@@ -126,7 +127,23 @@ class Scenarios {
     IW_CHECK(b_.chk, same, "%s: captured 0x%llX (first %zu bits), expected 0x%llX", what,
              (unsigned long long)lsb_value(out, 0, n), n,
              (unsigned long long)lsb_value(want, 0, n));
+    // Capture coverage per instruction: each position seen at 0 and at 1.
+    std::vector<int>& seen = captured_[b_.model.ir() == kIrExtest ? 1 : 0];
+    seen.resize(L_, 0);
+    for (size_t p = 0; p < n; ++p) seen[p] |= out[p] ? 2 : 1;
     return out;
+  }
+  // Positions of the given kinds not yet captured at both 0 and 1 (0: SAMPLE/PRELOAD,
+  // 1: EXTEST).
+  std::string uncaptured(int mode, bool inputs_only) const {
+    std::string missing;
+    const std::vector<int>& seen = captured_[mode];
+    for (int p = 0; p < L_; ++p) {
+      CellKind k = cfg_.kind(cfg_.chain_order[p]);
+      if (inputs_only && k != kInput && k != kBidirData) continue;
+      if (p >= int(seen.size()) || seen[p] != 3) missing += std::to_string(p) + " ";
+    }
+    return missing;
   }
   std::vector<bool> random_pattern(int n) {
     std::vector<bool> P(n);
@@ -202,6 +219,11 @@ class Scenarios {
       boundary_scan(P, "EXTEST capture", b_.rng.chance(0.2) ? int(b_.rng.range(1, L_ - 1)) : -1);
       expect_pins(from_pattern(P, false), "EXTEST random pattern");
     }
+    // The plan's extest_capture_inputs: every input and bidirectional pin captured at
+    // 0 and at 1 under EXTEST.
+    std::string missing = uncaptured(1, true);
+    IW_CHECK(b_.chk, missing.empty(), "EXTEST never captured both levels at positions %s",
+             missing.c_str());
     // Every bidirectional pin driven at 0 and at 1 and captured back by the next scan.
     for (int b = 0; b < cfg_.num_bidir; ++b)
       for (int v = 0; v < 2; ++v) {
@@ -225,6 +247,40 @@ class Scenarios {
       boundary_scan(random_pattern(L_), "SAMPLE capture");
       expect_function("SAMPLE/PRELOAD after Update-DR: pins in function");
     }
+    // The plan's sample_capture: every cell captured at 0 and at 1.
+    std::string missing = uncaptured(0, false);
+    IW_CHECK(b_.chk, missing.empty(), "SAMPLE/PRELOAD never captured both levels at positions %s",
+             missing.c_str());
+  }
+
+  // ---- Every ordered pair of the six instructions ----------------------------------
+  // PRELOAD a pattern, then load a and b back to back: after each Update-IR the pins are
+  // as the pin-mux table has them for that instruction (the update stage holds).
+  Pins pins_for(uint32_t op, const std::vector<bool>& P) const {
+    if (b_.model.host() == kWatchNoExt) return function_pins();
+    if (op == kIrExtest || op == kIrClamp) return from_pattern(P, false);
+    if (op == kIrHighz) return from_pattern(P, true);
+    return function_pins();
+  }
+  void pairs() {
+    const uint32_t six[6] = {kIrExtest, kIrSample, kIrClamp, kIrHighz, kIrIdcode, kIrBypass};
+    int done = 0;
+    for (uint32_t a : six)
+      for (uint32_t c : six) {
+        std::vector<bool> P = random_pattern(L_);
+        b_.ir(kIrSample);
+        b_.dr(P);
+        b_.randomize_inputs();
+        char what[96];
+        b_.ir(a);
+        std::snprintf(what, sizeof what, "pair 0x%X then 0x%X: after the first Update-IR", a, c);
+        expect_pins(pins_for(a, P), what);
+        b_.ir(c);
+        std::snprintf(what, sizeof what, "pair 0x%X then 0x%X: after the second Update-IR", a, c);
+        expect_pins(pins_for(c, P), what);
+        ++done;
+      }
+    std::printf("MEASURE instruction_pairs=%d\n", done);
   }
 
   // ---- PRELOAD then EXTEST ---------------------------------------------------------
@@ -406,6 +462,7 @@ class Scenarios {
   const int L_;
   std::set<std::string> tests_;
   std::set<int> update_counts_;
+  std::vector<int> captured_[2];
   int measured_boundary_ = -1;
 };
 
