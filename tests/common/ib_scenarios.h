@@ -47,6 +47,7 @@ class Scenarios {
     if (measured_boundary_ >= 0) std::printf("MEASURE boundary_length=%d\n", measured_boundary_);
     // The plan's update_count cover points: Update-DR of the boundary register after
     // 0, 1, L-1, L, L+1 and 2L shifts.
+    if (b_.model.host() == kWatchNoExt) return;  // no boundary register to update
     std::string counts;
     for (int c : {0, 1, L_ - 1, L_, L_ + 1, 2 * L_})
       counts += std::to_string(c) + (update_counts_.count(c) ? ":seen " : ":not-seen ");
