@@ -137,6 +137,14 @@ class Bench {
     jtag.trst_pulse(rng.range(1000, 9000), rng.range(2000, 30000));
     run();
   }
+  // Runs the scheduler while busy() holds (timers of the test pending, for example).
+  bool run_while(const std::function<bool()>& busy) {
+    while (busy()) {
+      if (wd_.expired() || stopped_) return false;
+      step();
+    }
+    return true;
+  }
   // Runs the scheduler for ps (the bench's other clocks and timers; TCK as queued).
   void run_ps(uint64_t ps) {
     uint64_t end = sched.now() + ps;

@@ -53,6 +53,9 @@ class Scenarios {
       counts += std::to_string(c) + (update_counts_.count(c) ? ":seen " : ":not-seen ");
     std::printf("MEASURE update_dr_counts %s(%zu distinct counts)\n", counts.c_str(),
                 update_counts_.size());
+    if (want("random"))
+      IW_CHECK(b_.chk, counts.find("not-seen") == std::string::npos,
+               "random traffic left an update_count cover point unmet: %s", counts.c_str());
   }
 
  private:
@@ -214,6 +217,12 @@ class Scenarios {
         boundary_scan(P, "EXTEST walk capture");
         expect_pins(from_pattern(P, false), walk ? "EXTEST walking zero" : "EXTEST walking one");
       }
+    // The plan's pause_dr_mid_shift: Pause-DR in the middle of a boundary scan.
+    {
+      std::vector<bool> P = random_pattern(L_);
+      boundary_scan(P, "EXTEST capture, scan paused in the middle", L_ / 2);
+      expect_pins(from_pattern(P, false), "EXTEST scan paused in Pause-DR, then finished");
+    }
     for (int i = 0; i < 40; ++i) {
       b_.randomize_inputs();
       std::vector<bool> P = random_pattern(L_);
@@ -406,8 +415,13 @@ class Scenarios {
 
   // ---- Random traffic ----------------------------------------------------------------
   void schedule_traffic(int n) {
-    for (int i = 0; i < n; ++i)
-      b_.timers.after(b_.rng.range(1000, 40 * kTckPs), [this] { b_.randomize_inputs(); });
+    for (int i = 0; i < n; ++i) {
+      ++traffic_pending_;
+      b_.timers.after(b_.rng.range(1000, 40 * kTckPs), [this] {
+        --traffic_pending_;
+        b_.randomize_inputs();
+      });
+    }
   }
   void random_traffic() {
     int ops = int(b_.args.num("ops", 300));
@@ -456,6 +470,9 @@ class Scenarios {
       }
     }
     b_.run();
+    // The traffic still pending lands before the next scenario computes its
+    // expectations.
+    b_.run_while([this] { return traffic_pending_ > 0; });
   }
 
   Bench<Top>& b_;
@@ -464,6 +481,7 @@ class Scenarios {
   std::set<std::string> tests_;
   std::set<int> update_counts_;
   std::vector<int> captured_[2];
+  int traffic_pending_ = 0;
   int measured_boundary_ = -1;
 };
 
