@@ -53,9 +53,9 @@ class Scenarios {
       counts += std::to_string(c) + (update_counts_.count(c) ? ":seen " : ":not-seen ");
     std::printf("MEASURE update_dr_counts %s(%zu distinct counts)\n", counts.c_str(),
                 update_counts_.size());
-    if (want("random"))
+    if (want("extest"))
       IW_CHECK(b_.chk, counts.find("not-seen") == std::string::npos,
-               "random traffic left an update_count cover point unmet: %s", counts.c_str());
+               "an update_count cover point is unmet: %s", counts.c_str());
   }
 
  private:
@@ -217,6 +217,26 @@ class Scenarios {
         boundary_scan(P, "EXTEST walk capture");
         expect_pins(from_pattern(P, false), walk ? "EXTEST walking zero" : "EXTEST walking one");
       }
+    // The plan's update_count points: Update-DR after 0, 1, L-1, L, L+1 and 2L shifts
+    // loads the shift stage as it stands: after n shifts position p holds the capture
+    // of position p+n, or bit p+n-L of what was shifted in.
+    for (int n : {0, 1, L_ - 1, L_, L_ + 1, 2 * L_}) {
+      b_.randomize_inputs();
+      std::vector<bool> C(L_);
+      for (int p = 0; p < L_; ++p) C[p] = capture_of(p);
+      std::vector<bool> Q = random_pattern(n);
+      std::vector<bool> out = b_.dr(Q);
+      note_update(n);
+      std::vector<bool> S(L_);
+      for (int p = 0; p < L_; ++p) S[p] = p + n < L_ ? C[p + n] : Q[p + n - L_];
+      char what[64];
+      std::snprintf(what, sizeof what, "EXTEST Update-DR after %d shifts", n);
+      expect_pins(from_pattern(S, false), what);
+      bool tdo_ok = out.size() == size_t(n);
+      for (int i = 0; i < n && tdo_ok; ++i) tdo_ok = out[i] == (i < L_ ? C[i] : Q[i - L_]);
+      IW_CHECK(b_.chk, tdo_ok, "EXTEST scan of %d bits: TDO is not the capture followed by the "
+               "bits shifted in", n);
+    }
     // The plan's pause_dr_mid_shift: Pause-DR in the middle of a boundary scan.
     {
       std::vector<bool> P = random_pattern(L_);
