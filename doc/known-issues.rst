@@ -57,12 +57,34 @@ Known weaknesses
 - imp_bscan's capture flops sample pin and core values asynchronous to TCK; a value
   changing at the Capture-DR edge is captured as either level (boundary-scan
   specification, "Overview"). There is no synchronizer, by design of boundary scan.
+- The imp_bscan tests run in zero-delay simulation: a core or pin value that changes
+  near the Capture-DR edge is captured deterministically, so the "either level" rule
+  of a late-resolving capture flop is not exercised by any test.
+- The imp_bscan benches (``ib_bench.h``) compare ``tdo_o`` with the model only in
+  Shift-IR and Shift-DR, where ``tdo_oe_o`` is 1; the retimed value outside those
+  states is not checked. ``tdo_oe_o`` and the pins are compared on every edge.
+- With imp-watch as the host (``top_watch_bscan``) the model of the TAP does not hold
+  the debug chain's contents: TDO is not compared while the debug chain is selected
+  (counted as ``tdo_bits_not_modelled``), and the debug chain is checked only by the
+  write and read-back rounds between EXTEST scans, against imp-watch's reference
+  model.
+- The imp-watch tests with the external port use the default chain configuration and
+  NUM_WP = 2 only; the second configuration runs standalone (``top_bscan_alt``,
+  ``bscan_chain_alt``). The BSDL test covers the default configuration, the only one
+  the BSDL file describes.
+- The cell unit test (``bscan_cells``) drives one decode per TCK period, as a TAP
+  gives them; capture with shift, or update with reset, at once is not driven.
+- The OpenOCD test of imp_bscan (``bscan_openocd``) runs one fixed sequence (a
+  preload, two EXTEST scans, BYPASS) with random core and pin values per seed.
 
 Not yet built
 =============
 
-- imp_bscan has no reference model and no tests in this tree yet; its bound checkers
-  run only where a test builds them.
+- ``make coverage`` measures line and branch coverage of the files of
+  ``rtl/imp_watch.f`` and reads the cover points of imp-watch's verification plan
+  only (its file and plan lists, read, not run): imp_bscan's RTL coverage is not
+  measured, and the cover points of the boundary-scan plan are checked inside the
+  imp_bscan tests (``top_bscan``, ``top_bscan_alt``, ``bscan_bsdl``), not by a target.
 - ``pnr-imp_bscan`` runs no gate-level bench: there is no
   ``tests/gate/tb_gate_imp_bscan_*.v`` yet, and the target prints so.
 - ``elab-imp_bscan`` elaborates the default configuration only; the second
