@@ -121,7 +121,7 @@ Config Config::alternate() {
   c.chain_order = {10, 3, 8, 0, 7, 11, 5, 1, 9, 4, 2, 6};
   const int safe_bits[12] = {1, 0, 1, 1, 0, 1, 1, 0, 0, 1, 0, 1};
   c.safe.assign(safe_bits, safe_bits + 12);
-  c.idcode = kDefaultIdcode;
+  c.idcode = 0x5E3D2C1Bu;  // another legal IDCODE_VALUE (bit 0 set)
   return c;
 }
 

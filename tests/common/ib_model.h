@@ -46,7 +46,7 @@ struct Config {
   // The specification's default configuration ("Default configuration").
   static Config standard();
   // The second configuration the verification plan asks for: NUM_OUT_EN 2 with a
-  // non-zero OUT_EN_MAP, another order and other safe values.
+  // non-zero OUT_EN_MAP, another order and other safe values, another IDCODE_VALUE.
   static Config alternate();
   // The parameter values as Verilog literals, for the build's -G options.
   std::string chain_order_literal() const;
