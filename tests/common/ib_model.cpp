@@ -125,6 +125,26 @@ Config Config::alternate() {
   return c;
 }
 
+Config Config::formula(int num_in, int num_out, int num_out_en, int num_bidir, int order_mul,
+                       int order_add) {
+  Config c;
+  c.num_in = num_in;
+  c.num_out = num_out;
+  c.num_out_en = num_out_en;
+  c.num_bidir = num_bidir;
+  int n = c.length();
+  c.out_en_map.clear();
+  for (int k = 0; k < num_out; ++k) c.out_en_map.push_back(k % num_out_en);
+  c.chain_order.clear();
+  c.safe.clear();
+  for (int p = 0; p < n; ++p) {
+    c.chain_order.push_back((order_mul * p + order_add) % n);
+    c.safe.push_back((5 * p + 1) % 3 == 0);
+  }
+  c.idcode = kDefaultIdcode;
+  return c;
+}
+
 std::string Config::chain_order_literal() const {
   std::string s = std::to_string(8 * length()) + "'h";
   char buf[4];
@@ -171,6 +191,8 @@ uint64_t pad_feedback(const Pins& pins, uint64_t board, int num_bidir) {
 
 Chain::Chain(const Config& config)
     : cfg_(config), shift_(config.length(), false), update_(config.length(), false) {
+  position_.assign(config.length(), 0);
+  for (int p = 0; p < config.length(); ++p) position_[config.chain_order[p]] = p;
   trst();
 }
 
@@ -212,7 +234,7 @@ void Chain::update() {
 }
 
 bool Chain::update_of(CellKind kind, int pin) const {
-  return update_[cfg_.position_of(cfg_.cell_index(kind, pin))];
+  return update_[position_[cfg_.cell_index(kind, pin)]];
 }
 
 Pins Chain::pins(const Modes& m, const Inputs& in) const {

@@ -48,6 +48,12 @@ struct Config {
   // The second configuration the verification plan asks for: NUM_OUT_EN 2 with a
   // non-zero OUT_EN_MAP, another order and other safe values, another IDCODE_VALUE.
   static Config alternate();
+  // A configuration from its pin counts and a chain-order formula: position p holds
+  // cell index (order_mul * p + order_add) mod L, position p is safe 1 when
+  // (5p + 1) mod 3 is 0, output k is on enable cell k mod num_out_en (the formulas of
+  // the test wrapper tb_bscan_cfg).
+  static Config formula(int num_in, int num_out, int num_out_en, int num_bidir, int order_mul,
+                        int order_add);
   // The parameter values as Verilog literals, for the build's -G options.
   std::string chain_order_literal() const;
   std::string safe_literal() const;
@@ -111,6 +117,7 @@ class Chain {
  private:
   Config cfg_;
   std::vector<bool> shift_, update_;
+  std::vector<int> position_;  // cell index -> position
 };
 
 // The TAP that drives the boundary register: imp_bscan's own (kStandalone), or
