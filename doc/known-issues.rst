@@ -72,9 +72,11 @@ Known weaknesses
   write and read-back rounds between EXTEST scans, against imp-watch's reference
   model.
 - The imp-watch tests with the external port use the default chain configuration and
-  NUM_WP = 2 only; the second configuration runs standalone (``top_bscan_alt``,
-  ``bscan_chain_alt``). The BSDL test covers the default configuration, the only one
-  the BSDL file describes.
+  NUM_WP = 2 only; the other configurations run standalone (``top_bscan_alt``,
+  ``bscan_chain_alt``, ``top_bscan_min``, ``top_bscan_wide``). The BSDL test covers
+  the default configuration, the only one the BSDL file describes.
+- No test builds imp_bscan with an illegal parameter value to see elaboration stop
+  (``ib_unsupported_parameter``).
 - The cell unit test (``bscan_cells``) drives one decode per TCK period, as a TAP
   gives them; capture with shift, or update with reset, at once is not driven.
 - The OpenOCD test of imp_bscan (``bscan_openocd``) runs one fixed sequence (a
