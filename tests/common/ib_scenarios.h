@@ -62,14 +62,12 @@ class Scenarios {
   bool want(const char* name) const { return tests_.count("all") || tests_.count(name); }
 
  public:
-
   // Expected pins from a pattern P shifted whole into the boundary register, as the
   // specification's pin-mux table has them in EXTEST or CLAMP (HIGHZ: enables 0).
   Pins from_pattern(const std::vector<bool>& P, bool highz) const {
     Pins p;
     const Inputs& in = b_.inputs();
     p.core_in = in.pad_in;
-    p.core_bidir_in = b_.effective_inputs().pad_bidir_in;
     for (int k = 0; k < cfg_.num_out; ++k) {
       int g = cfg_.out_en_map[k];
       p.pad_out |= uint64_t(P[pos(kOutput, k)]) << k;
@@ -79,6 +77,7 @@ class Scenarios {
       p.pad_bidir_out |= uint64_t(P[pos(kBidirData, b)]) << b;
       if (!highz) p.pad_bidir_en |= uint64_t(P[pos(kBidirCtrl, b)]) << b;
     }
+    p.core_bidir_in = pad_feedback(p, b_.board(), cfg_.num_bidir);
     return p;
   }
   std::vector<bool> safe_pattern() const {
