@@ -7,7 +7,7 @@
 PNR_CORES   ?= 2
 PNR_CELLS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 PNR_SUMMARY := 'recovery/removal checks: on' 'clocks: ' 'check_setup findings: 0' \
-               'outputs without a timed path: 0' \
+               'outputs without a timed path: 0' 'outputs tied to a constant: ' \
                'nets routed: ' 'unrouted nets: 0' 'router DRC violations: 0' \
                'setup WC: ' 'hold WC: ' 'setup BC: ' 'hold BC: ' 'result: PASS'
 

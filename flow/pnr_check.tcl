@@ -47,6 +47,30 @@ proc drc_count {} {
   return $count
 }
 
+# True when the port's net is driven by a tie cell, directly or through buffers and
+# inverters that the flow inserted.
+proc output_is_tied {port_name} {
+  set bterm [[ord::get_db_block] findBTerm $port_name]
+  if {$bterm eq "NULL"} { return 0 }
+  set net [$bterm getNet]
+  for {set depth 0} {$depth < 8 && $net ne "NULL"} {incr depth} {
+    set driver ""
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal]} { set driver [$iterm getInst] }
+    }
+    if {$driver eq ""} { return 0 }
+    set master [[$driver getMaster] getName]
+    if {[regexp {^TIE(HI|LO)} $master]} { return 1 }
+    if {![regexp {^(BUF|HB|INV)} $master]} { return 0 }
+    set next "NULL"
+    foreach iterm [$driver getITerms] {
+      if {[$iterm isInputSignal]} { set next [$iterm getNet] }
+    }
+    set net $next
+  }
+  return 0
+}
+
 proc run {} {
   global clock_periods failed
 
@@ -77,13 +101,22 @@ proc run {} {
 
   # check_setup finds an input without a delay but not an output: each output must end a
   # timed path.
+  # An output tied to a constant (a port of an option left out, such as imp-watch's
+  # external boundary-scan port with EXT_BSCAN = 0) has no path to time; it is counted
+  # apart, and only when the netlist shows its driver to be a tie cell.
   set untimed {}
+  set tied {}
   foreach port [all_outputs] {
     if {[llength [find_timing_paths -to $port -path_delay max]] == 0} {
-      lappend untimed [get_full_name $port]
+      if {[output_is_tied [get_full_name $port]]} {
+        lappend tied [get_full_name $port]
+      } else {
+        lappend untimed [get_full_name $port]
+      }
     }
   }
   note [string trim "outputs without a timed path: [llength $untimed] $untimed"]
+  note [string trim "outputs tied to a constant: [llength $tied] $tied"]
   if {[llength $untimed] > 0} { set failed 1 }
 
   # A signal net with two or more pins needs wires; nets of one pin have nothing to route.
