@@ -65,6 +65,16 @@ set iw_sys_outputs [get_ports {break_o freeze_o dbgack_o intdis_o monitor_irq_o 
 set_input_delay -clock clk_i $iw_sys_io_delay $iw_sys_inputs
 set_output_delay -clock clk_i $iw_sys_io_delay $iw_sys_outputs
 
+# Cross-trigger pins and the auxiliary register port face companion blocks on clk_i, with
+# the same 40% outside. trig_o and aux_addr_o are flops. aux_valid_o, aux_write_o and
+# aux_wdata_o are decodes of the arbitrated access (from the channel and SPI flops), and
+# aux_rdata_i, sampled on the access edge, runs through the read mux into the JTAG and
+# SPI response flops: each has the 60% on chip (specification, "Top-level ports").
+set iw_aux_inputs [get_ports {ext_halt_i aux_rdata_i*}]
+set iw_aux_outputs [get_ports {trig_o* aux_valid_o aux_write_o aux_addr_o* aux_wdata_o*}]
+set_input_delay -clock clk_i $iw_sys_io_delay $iw_aux_inputs
+set_output_delay -clock clk_i $iw_sys_io_delay $iw_aux_outputs
+
 # The probe drives TMS and TDI on falling TCK (IEEE 1149.1) and samples TDO on rising TCK;
 # 25% of the period each way for the probe's clock-to-output or setup and the cable,
 # leaving a quarter period on chip between a falling edge and the next rising one.

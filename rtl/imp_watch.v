@@ -1,5 +1,6 @@
 // imp-watch top level: JTAG and SPI access to a debug register file and NUM_WP
-// bus watchpoints that halt the sequencer one clock after the matching cycle.
+// bus watchpoints that halt the sequencer one clock after the firing cycle, with
+// cross-trigger pins and an auxiliary register port for companion blocks.
 // Wiring only; every unit and crossing is described in the specification.
 module imp_watch #(
     parameter integer        NUM_WP       = 2,
@@ -7,7 +8,8 @@ module imp_watch #(
     parameter integer        DATA_W       = 32,
     parameter integer        CTRL_W       = 5,
     parameter integer        IR_W         = 4,
-    parameter         [31:0] IDCODE_VALUE = 32'h2A3B4C5D
+    parameter         [31:0] IDCODE_VALUE = 32'h2A3B4C5D,
+    parameter integer        EXT_BSCAN    = 0
 ) (
     input  wire              clk_i,
     input  wire              rst_ni,
@@ -44,7 +46,16 @@ module imp_watch #(
     input  wire              mbox_h2c_ready_i,
     input  wire [      31:0] mbox_c2h_data_i,
     input  wire              mbox_c2h_valid_i,
-    output wire              mbox_c2h_ready_o
+    output wire              mbox_c2h_ready_o,
+    // Cross-trigger: a pulse per watchpoint fire, and an external halt request
+    output wire [NUM_WP-1:0] trig_o,
+    input  wire              ext_halt_i,
+    // Auxiliary register port (AUX_DATA accesses)
+    output wire              aux_valid_o,
+    output wire              aux_write_o,
+    output wire [       7:0] aux_addr_o,
+    output wire [      31:0] aux_wdata_o,
+    input  wire [      31:0] aux_rdata_i
 );
   `include "imp_watch_defs.vh"
 
@@ -118,6 +129,7 @@ module imp_watch #(
   wire [     IW_CTRL_W-1:0] dr_ctrl_d;
   wire [        NUM_WP-1:0] dr_wp_cause_clr;
   wire                      dr_req_cause_clr;
+  wire                      dr_ext_cause_clr;
   wire [        NUM_WP-1:0] dr_mon_clr;
   wire [        NUM_WP-1:0] dr_wp_wr_en;
   wire [   IW_WP_SEL_W-1:0] dr_wp_sel;
@@ -134,16 +146,27 @@ module imp_watch #(
   wire [        DATA_W-1:0] bs_data_s1;
   wire [        CTRL_W-1:0] bs_ctrl_s1;
   wire [        NUM_WP-1:0] bs_extern_s1;
+  wire                      bs_ext_halt_s1;
+  wire [        NUM_WP-1:0] wp_fire_s1;
+  wire [      2*NUM_WP-1:0] wp_action;
+  // Match and chain latch of each watchpoint, RANGE and CHAIN of the one below it;
+  // watchpoint 0's feed nothing.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [        NUM_WP-1:0] wp_hit_s1;
+  wire [        NUM_WP-1:0] wp_chain;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Halt state.
   wire [        NUM_WP-1:0] hc_wp_cause;
   wire                      hc_req_cause;
+  wire                      hc_ext_cause;
   wire [        NUM_WP-1:0] hc_mon_event;
   wire                      hc_halted;
+  wire                      hc_halt_rise;
   wire                      hc_capture;
   wire                      hc_release;
   wire [        NUM_WP-1:0] hc_hit;
+  wire                      hc_ext_hit;
 
   // Mailbox state.
   wire                      mb_h2c_full;
@@ -282,10 +305,11 @@ module imp_watch #(
   );
 
   iw_dbg_regs #(
-      .NUM_WP(NUM_WP),
-      .ADDR_W(ADDR_W),
-      .DATA_W(DATA_W),
-      .CTRL_W(CTRL_W)
+      .NUM_WP   (NUM_WP),
+      .ADDR_W   (ADDR_W),
+      .DATA_W   (DATA_W),
+      .CTRL_W   (CTRL_W),
+      .EXT_BSCAN(EXT_BSCAN)
   ) u_dbg_regs (
       .clk_i              (clk_i),
       .rst_ni             (sys_rst_n),
@@ -299,6 +323,7 @@ module imp_watch #(
       .ha_spi_refuse_i    (ha_spi_refuse),
       .hc_wp_cause_i      (hc_wp_cause),
       .hc_req_cause_i     (hc_req_cause),
+      .hc_ext_cause_i     (hc_ext_cause),
       .hc_mon_event_i     (hc_mon_event),
       .hc_halted_i        (hc_halted),
       .hc_dbgack_i        (dbgack_o),
@@ -306,6 +331,7 @@ module imp_watch #(
       .hc_capture_i       (hc_capture),
       .hc_release_i       (hc_release),
       .hc_hit_i           (hc_hit),
+      .hc_ext_hit_i       (hc_ext_hit),
       .bs_addr_s1_i       (bs_addr_s1),
       .bs_data_s1_i       (bs_data_s1),
       .bs_ctrl_s1_i       (bs_ctrl_s1),
@@ -316,11 +342,13 @@ module imp_watch #(
       .mb_h2c_overflow_i  (mb_h2c_overflow),
       .mb_c2h_empty_read_i(mb_c2h_empty_read),
       .mb_c2h_data_i      (mb_c2h_data),
+      .aux_rdata_i        (aux_rdata_i),
       .dr_rdata_o         (dr_rdata),
       .dr_ctrl_q_o        (dr_ctrl_q),
       .dr_ctrl_d_o        (dr_ctrl_d),
       .dr_wp_cause_clr_o  (dr_wp_cause_clr),
       .dr_req_cause_clr_o (dr_req_cause_clr),
+      .dr_ext_cause_clr_o (dr_ext_cause_clr),
       .dr_mon_clr_o       (dr_mon_clr),
       .dr_wp_wr_en_o      (dr_wp_wr_en),
       .dr_wp_sel_o        (dr_wp_sel),
@@ -328,7 +356,11 @@ module imp_watch #(
       .dr_mb_push_o       (dr_mb_push),
       .dr_mb_pop_o        (dr_mb_pop),
       .dr_mb_wdata_o      (dr_mb_wdata),
-      .dr_mb_flag_clr_o   (dr_mb_flag_clr)
+      .dr_mb_flag_clr_o   (dr_mb_flag_clr),
+      .dr_aux_valid_o     (aux_valid_o),
+      .dr_aux_write_o     (aux_write_o),
+      .dr_aux_addr_o      (aux_addr_o),
+      .dr_aux_wdata_o     (aux_wdata_o)
   );
 
   iw_bus_sample #(
@@ -337,23 +369,45 @@ module imp_watch #(
       .DATA_W(DATA_W),
       .CTRL_W(CTRL_W)
   ) u_bus_sample (
-      .clk_i         (clk_i),
-      .rst_ni        (sys_rst_n),
-      .bus_valid_i   (bus_valid_i),
-      .bus_addr_i    (bus_addr_i),
-      .bus_data_i    (bus_data_i),
-      .bus_ctrl_i    (bus_ctrl_i),
-      .bus_extern_i  (bus_extern_i),
-      .bs_valid_s1_o (bs_valid_s1),
-      .bs_addr_s1_o  (bs_addr_s1),
-      .bs_data_s1_o  (bs_data_s1),
-      .bs_ctrl_s1_o  (bs_ctrl_s1),
-      .bs_extern_s1_o(bs_extern_s1)
+      .clk_i           (clk_i),
+      .rst_ni          (sys_rst_n),
+      .bus_valid_i     (bus_valid_i),
+      .bus_addr_i      (bus_addr_i),
+      .bus_data_i      (bus_data_i),
+      .bus_ctrl_i      (bus_ctrl_i),
+      .bus_extern_i    (bus_extern_i),
+      .ext_halt_i      (ext_halt_i),
+      .bs_valid_s1_o   (bs_valid_s1),
+      .bs_ext_halt_s1_o(bs_ext_halt_s1),
+      .bs_addr_s1_o    (bs_addr_s1),
+      .bs_data_s1_o    (bs_data_s1),
+      .bs_ctrl_s1_o    (bs_ctrl_s1),
+      .bs_extern_s1_o  (bs_extern_s1)
   );
 
+  // Watchpoint n takes RANGE (match) and CHAIN (latch) from watchpoint n+1 and the
+  // dependent's fire from watchpoint n-1; the ends of the row take 0.
   genvar wp_index;
   generate
     for (wp_index = 0; wp_index < NUM_WP; wp_index = wp_index + 1) begin : g_wp
+      wire wp_range_in;
+      wire wp_chain_in;
+      wire wp_dep_fire_in;
+
+      if (wp_index == NUM_WP - 1) begin : g_last
+        assign wp_range_in = 1'b0;
+        assign wp_chain_in = 1'b0;
+      end else begin : g_next
+        assign wp_range_in = wp_hit_s1[wp_index+1];
+        assign wp_chain_in = wp_chain[wp_index+1];
+      end
+
+      if (wp_index == 0) begin : g_first
+        assign wp_dep_fire_in = 1'b0;
+      end else begin : g_prev
+        assign wp_dep_fire_in = wp_fire_s1[wp_index-1];
+      end
+
       iw_wp_unit #(
           .ADDR_W(ADDR_W),
           .DATA_W(DATA_W),
@@ -370,8 +424,16 @@ module imp_watch #(
           .bs_data_s1_i  (bs_data_s1),
           .bs_ctrl_s1_i  (bs_ctrl_s1),
           .bs_extern_s1_i(bs_extern_s1[wp_index]),
+          .hc_halted_i   (hc_halted),
+          .hc_halt_rise_i(hc_halt_rise),
+          .wp_range_i    (wp_range_in),
+          .wp_chain_i    (wp_chain_in),
+          .wp_dep_fire_i (wp_dep_fire_in),
           .wp_rdata_o    (wp_rdata[wp_index*32+:32]),
-          .wp_hit_s1_o   (wp_hit_s1[wp_index])
+          .wp_hit_s1_o   (wp_hit_s1[wp_index]),
+          .wp_fire_s1_o  (wp_fire_s1[wp_index]),
+          .wp_chain_o    (wp_chain[wp_index]),
+          .wp_action_o   (wp_action[2*wp_index+:2])
       );
     end
   endgenerate
@@ -381,24 +443,31 @@ module imp_watch #(
   ) u_halt_ctrl (
       .clk_i             (clk_i),
       .rst_ni            (sys_rst_n),
-      .wp_hit_s1_i       (wp_hit_s1),
+      .wp_fire_s1_i      (wp_fire_s1),
+      .wp_action_i       (wp_action),
+      .bs_ext_halt_s1_i  (bs_ext_halt_s1),
       .dr_ctrl_q_i       (dr_ctrl_q),
       .dr_ctrl_d_i       (dr_ctrl_d),
       .dr_wp_cause_clr_i (dr_wp_cause_clr),
       .dr_req_cause_clr_i(dr_req_cause_clr),
+      .dr_ext_cause_clr_i(dr_ext_cause_clr),
       .dr_mon_clr_i      (dr_mon_clr),
       .break_o           (break_o),
       .freeze_o          (freeze_o),
       .dbgack_o          (dbgack_o),
       .intdis_o          (intdis_o),
       .monitor_irq_o     (monitor_irq_o),
+      .trig_o            (trig_o),
       .hc_wp_cause_o     (hc_wp_cause),
       .hc_req_cause_o    (hc_req_cause),
+      .hc_ext_cause_o    (hc_ext_cause),
       .hc_mon_event_o    (hc_mon_event),
       .hc_halted_o       (hc_halted),
+      .hc_halt_rise_o    (hc_halt_rise),
       .hc_capture_o      (hc_capture),
       .hc_release_o      (hc_release),
-      .hc_hit_o          (hc_hit)
+      .hc_hit_o          (hc_hit),
+      .hc_ext_hit_o      (hc_ext_hit)
   );
 
   iw_mailbox u_mailbox (

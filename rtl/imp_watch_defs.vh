@@ -78,6 +78,8 @@ localparam [4:0] IW_ADDR_MBOX_CTRL = 5'h04;
 localparam [4:0] IW_ADDR_MBOX_DATA = 5'h05;
 localparam [4:0] IW_ADDR_HIT_ADDR = 5'h06;
 localparam [4:0] IW_ADDR_HIT_DATA = 5'h07;
+localparam [4:0] IW_ADDR_AUX_ADDR = 5'h0F;
+localparam [4:0] IW_ADDR_AUX_DATA = 5'h17;
 localparam [4:0] IW_ADDR_IDENT = 5'h1F;
 localparam integer IW_WP_MAX = 3;
 
@@ -89,6 +91,7 @@ localparam [2:0] IW_WPR_DATA_VALUE = 3'd2;
 localparam [2:0] IW_WPR_DATA_MASK = 3'd3;
 localparam [2:0] IW_WPR_CTRL_VALUE = 3'd4;
 localparam [2:0] IW_WPR_CTRL_MASK = 3'd5;
+localparam [2:0] IW_WPR_PASS = 3'd6;
 
 // Debug control register.
 localparam integer IW_CTRL_W = 6;
@@ -113,12 +116,14 @@ localparam integer IW_STAT_SPI_BUSY = 7;
 // Halt-cause register, write-one-to-clear.
 localparam integer IW_CAUSE_WP_LSB = 0;
 localparam integer IW_CAUSE_REQ = 3;
+localparam integer IW_CAUSE_EXT = 4;
 localparam integer IW_CAUSE_MON_LSB = 8;
 
 // Hit capture control word.
 localparam integer IW_HIT_CTRL_LSB = 0;
 localparam integer IW_HIT_EXTERN_LSB = 8;
 localparam integer IW_HIT_WP_LSB = 16;
+localparam integer IW_HIT_EXT = 19;
 localparam integer IW_HIT_VALID = 31;
 
 // Mailbox control; bits 3:2 are sticky, write-one-to-clear.
@@ -128,8 +133,13 @@ localparam integer IW_MBOX_H2C_OVERFLOW = 2;
 localparam integer IW_MBOX_C2H_EMPTY_READ = 3;
 
 // Identification register.
-localparam [7:0] IW_VERSION = 8'h01;
+localparam [7:0] IW_VERSION = 8'h02;
 localparam integer IW_IDENT_NUM_WP_LSB = 8;
+localparam integer IW_IDENT_EXT_BSCAN = 16;
+
+// Auxiliary register port: AUX_ADDR holds the index and the auto-increment bit.
+localparam integer IW_AUX_INDEX_W = 8;
+localparam integer IW_AUX_AUTOINC = 31;
 
 // Bus control bits, in bus_ctrl_i and in the low bits of the control value and mask.
 localparam integer IW_BUS_NRW = 0;
@@ -142,5 +152,25 @@ localparam integer IW_WPC_EXTERN = 5;
 localparam integer IW_WPC_CHAIN = 6;
 localparam integer IW_WPC_RANGE = 7;
 localparam integer IW_WPC_ENABLE = 8;
-localparam integer IW_WPC_CMP_W = 6;
+localparam integer IW_WPC_ADDR_MODE_LSB = 9;
+localparam integer IW_WPC_ACTION_LSB = 11;
+// Compared control bits {RANGE, CHAIN, EXTERN, C[4:0]}: control value and mask bits 7:0.
+localparam integer IW_WPC_CMP_W = 8;
+
+// Address compare modes (control value ADDR_MODE), masked bits cleared on both sides.
+localparam integer IW_ADDR_MODE_W = 2;
+localparam [1:0] IW_ADDR_MODE_EQ = 2'b00;
+localparam [1:0] IW_ADDR_MODE_GE = 2'b01;
+localparam [1:0] IW_ADDR_MODE_LT = 2'b10;
+localparam [1:0] IW_ADDR_MODE_NE = 2'b11;
+
+// Actions of a fire (control value ACTION).
+localparam integer IW_ACTION_W = 2;
+localparam [1:0] IW_ACTION_HALT = 2'b00;
+localparam [1:0] IW_ACTION_MONITOR = 2'b01;
+localparam [1:0] IW_ACTION_TRIGGER = 2'b10;
+localparam [1:0] IW_ACTION_HALT_ALWAYS = 2'b11;
+
+// Pass counter (watchpoint index 6).
+localparam integer IW_PASS_W = 16;
 /* verilator lint_on UNUSEDPARAM */

@@ -97,7 +97,14 @@ module tb_gate_worked_example;
       .mbox_h2c_ready_i(mbox_h2c_ready_i),
       .mbox_c2h_data_i (mbox_c2h_data_i),
       .mbox_c2h_valid_i(mbox_c2h_valid_i),
-      .mbox_c2h_ready_o(mbox_c2h_ready_o)
+      .mbox_c2h_ready_o(mbox_c2h_ready_o),
+      .trig_o          (),
+      .ext_halt_i      (1'b0),
+      .aux_valid_o     (),
+      .aux_write_o     (),
+      .aux_addr_o      (),
+      .aux_wdata_o     (),
+      .aux_rdata_i     (32'd0)
   );
 
   integer gw_errors;

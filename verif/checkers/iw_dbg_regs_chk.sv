@@ -1,10 +1,12 @@
 // imp-watch debug register file checker: side effects only with an access, the debug
-// control register, sticky status flags, hit capture, and reserved reads.
+// control register, sticky status flags, hit capture, reserved reads and the auxiliary
+// register port.
 module iw_dbg_regs_chk #(
-    parameter integer NUM_WP = 2,
-    parameter integer ADDR_W = 32,
-    parameter integer DATA_W = 32,
-    parameter integer CTRL_W = 5
+    parameter integer NUM_WP    = 2,
+    parameter integer ADDR_W    = 32,
+    parameter integer DATA_W    = 32,
+    parameter integer CTRL_W    = 5,
+    parameter integer EXT_BSCAN = 0
 ) (
     input wire              clk_i,
     input wire              rst_ni,
@@ -22,20 +24,27 @@ module iw_dbg_regs_chk #(
     input wire              hc_capture_i,
     input wire              hc_release_i,
     input wire [NUM_WP-1:0] hc_hit_i,
+    input wire              hc_ext_hit_i,
     input wire [ADDR_W-1:0] bs_addr_s1_i,
     input wire [DATA_W-1:0] bs_data_s1_i,
     input wire [CTRL_W-1:0] bs_ctrl_s1_i,
     input wire [NUM_WP-1:0] bs_extern_s1_i,
+    input wire [      31:0] aux_rdata_i,
     input wire [      31:0] dr_rdata_o,
     input wire [       5:0] dr_ctrl_q_o,
     input wire [       5:0] dr_ctrl_d_o,
     input wire [NUM_WP-1:0] dr_wp_cause_clr_o,
     input wire              dr_req_cause_clr_o,
+    input wire              dr_ext_cause_clr_o,
     input wire [NUM_WP-1:0] dr_mon_clr_o,
     input wire [NUM_WP-1:0] dr_wp_wr_en_o,
     input wire              dr_mb_push_o,
     input wire              dr_mb_pop_o,
     input wire [       1:0] dr_mb_flag_clr_o,
+    input wire              dr_aux_valid_o,
+    input wire              dr_aux_write_o,
+    input wire [       7:0] dr_aux_addr_o,
+    input wire [      31:0] dr_aux_wdata_o,
     // Internal state of the register file
     input wire [       3:0] dr_sticky_q,
     input wire              dr_hit_valid_q,
@@ -43,7 +52,10 @@ module iw_dbg_regs_chk #(
     input wire [NUM_WP-1:0] dr_hit_extern_q,
     input wire [NUM_WP-1:0] dr_hit_wp_q,
     input wire [ADDR_W-1:0] dr_hit_addr_q,
-    input wire [DATA_W-1:0] dr_hit_data_q
+    input wire [DATA_W-1:0] dr_hit_data_q,
+    input wire              dr_hit_ext_q,
+    input wire [       7:0] dr_aux_index_q,
+    input wire              dr_aux_autoinc_q
 );
   `include "imp_watch_defs.vh"
 
@@ -72,9 +84,10 @@ module iw_dbg_regs_chk #(
   wire chk_rd = ha_acc_valid_i && !ha_acc_write_i;
   wire chk_ctrl_wr = chk_wr && ha_acc_addr_i == IW_ADDR_CTRL;
   wire chk_status_wr = chk_wr && ha_acc_addr_i == IW_ADDR_STATUS;
-  wire chk_any_cause_clr = dr_wp_cause_clr_o != '0 || dr_req_cause_clr_o || dr_mon_clr_o != '0;
+  wire chk_any_cause_clr = dr_wp_cause_clr_o != '0 || dr_req_cause_clr_o ||
+      dr_ext_cause_clr_o || dr_mon_clr_o != '0;
   wire chk_any_strobe = dr_wp_wr_en_o != '0 || dr_mb_push_o || dr_mb_pop_o ||
-      dr_mb_flag_clr_o != '0 || chk_any_cause_clr;
+      dr_mb_flag_clr_o != '0 || chk_any_cause_clr || dr_aux_valid_o;
 
   // Watchpoint register addresses of the implemented watchpoints, from the map.
   reg chk_wp_addr;
@@ -83,7 +96,7 @@ module iw_dbg_regs_chk #(
     chk_wp_addr = 1'b0;
     for (chk_index = 0; chk_index < NUM_WP; chk_index = chk_index + 1) begin
       if (ha_acc_addr_i >= CHK_WP_FIRST + CHK_WP_STRIDE * 5'(chk_index) &&
-          ha_acc_addr_i <= CHK_WP_FIRST + CHK_WP_STRIDE * 5'(chk_index) + 5'(IW_WPR_CTRL_MASK))
+          ha_acc_addr_i <= CHK_WP_FIRST + CHK_WP_STRIDE * 5'(chk_index) + 5'(IW_WPR_PASS))
       begin
         chk_wp_addr = 1'b1;
       end
@@ -91,7 +104,7 @@ module iw_dbg_regs_chk #(
   end
 
   wire chk_reserved = ha_acc_addr_i >= CHK_WP_FIRST && ha_acc_addr_i != IW_ADDR_IDENT &&
-      !chk_wp_addr;
+      ha_acc_addr_i != IW_ADDR_AUX_ADDR && ha_acc_addr_i != IW_ADDR_AUX_DATA && !chk_wp_addr;
 
   // No side effect without an access, and each strobe only from its own register.
   a_no_strobe_without_access :
@@ -215,6 +228,7 @@ module iw_dbg_regs_chk #(
   assert property (!dr_hit_valid_q && !hc_capture_i |=> !dr_hit_valid_q);
 
   wire [31:0] chk_hit_ctrl = (32'(dr_hit_valid_q) << IW_HIT_VALID) |
+      (32'(dr_hit_ext_q) << IW_HIT_EXT) |
       (32'(dr_hit_wp_q) << IW_HIT_WP_LSB) | (32'(dr_hit_extern_q) << IW_HIT_EXTERN_LSB) |
       (32'(dr_hit_ctrl_q) << IW_HIT_CTRL_LSB);
 
@@ -228,7 +242,7 @@ module iw_dbg_regs_chk #(
   assert property (ha_acc_addr_i == IW_ADDR_HIT_DATA |-> dr_rdata_o == 32'(dr_hit_data_q));
 
   // Identification and reserved addresses.
-  wire [31:0] chk_ident = {20'd0, 4'(NUM_WP), IW_VERSION};
+  wire [31:0] chk_ident = {15'd0, EXT_BSCAN != 0, 4'd0, 4'(NUM_WP), IW_VERSION};
 
   a_ident_read :
   assert property (ha_acc_addr_i == IW_ADDR_IDENT |-> dr_rdata_o == chk_ident);
@@ -236,11 +250,68 @@ module iw_dbg_regs_chk #(
   a_reserved_reads_zero :
   assert property (chk_reserved |-> dr_rdata_o == '0);
 
+  // Release 2.0: the auxiliary register port and the EXT cause clear.
+  wire chk_aux_access = ha_acc_valid_i && ha_acc_addr_i == IW_ADDR_AUX_DATA;
+  wire chk_aux_addr_wr = chk_wr && ha_acc_addr_i == IW_ADDR_AUX_ADDR;
+
+  // One aux_valid cycle per AUX_DATA access, and none for any other access.
+  a_aux_valid_is_access :
+  assert property (dr_aux_valid_o == chk_aux_access);
+
+  a_aux_write :
+  assert property (dr_aux_valid_o |-> dr_aux_write_o == ha_acc_write_i);
+
+  a_aux_wdata :
+  assert property (dr_aux_valid_o && dr_aux_write_o |-> dr_aux_wdata_o == ha_acc_wdata_i);
+
+  a_aux_addr_is_index :
+  assert property (dr_aux_addr_o == dr_aux_index_q);
+
+  // A read of AUX_DATA returns the port's data as it stands on the access edge.
+  a_aux_read :
+  assert property (ha_acc_addr_i == IW_ADDR_AUX_DATA |-> dr_rdata_o == aux_rdata_i);
+
+  a_aux_addr_read :
+  assert property (ha_acc_addr_i == IW_ADDR_AUX_ADDR |->
+      dr_rdata_o == ((32'(dr_aux_autoinc_q) << IW_AUX_AUTOINC) | 32'(dr_aux_index_q)));
+
+  a_aux_addr_write :
+  assert property (chk_aux_addr_wr |=> dr_aux_index_q == $past(
+      ha_acc_wdata_i[7:0]
+  ) && dr_aux_autoinc_q == $past(
+      ha_acc_wdata_i[IW_AUX_AUTOINC]
+  ));
+
+  // AUTOINC steps the index by one, modulo 256, after each AUX_DATA access.
+  a_aux_autoinc :
+  assert property (chk_aux_access && dr_aux_autoinc_q |=> dr_aux_index_q == $past(
+      dr_aux_index_q
+  ) + 8'd1);
+
+  a_aux_index_hold :
+  assert property (!chk_aux_addr_wr && !(chk_aux_access && dr_aux_autoinc_q) |=> $stable(
+      dr_aux_index_q
+  ) && $stable(
+      dr_aux_autoinc_q
+  ));
+
+  // The EXT bit of the hit capture loads and holds with the rest of the capture.
+  a_capture_ext :
+  assert property (chk_capture |=> dr_hit_ext_q == $past(hc_ext_hit_i));
+
+  a_capture_held_ext :
+  assert property (chk_held |=> $stable(dr_hit_ext_q));
+
+  a_ext_clr_from_cause :
+  assert property (dr_ext_cause_clr_o == (chk_wr && ha_acc_addr_i == IW_ADDR_CAUSE &&
+      ha_acc_wdata_i[IW_CAUSE_EXT]));
+
 endmodule
 
 bind iw_dbg_regs iw_dbg_regs_chk #(
     .NUM_WP(NUM_WP),
     .ADDR_W(ADDR_W),
     .DATA_W(DATA_W),
-    .CTRL_W(CTRL_W)
+    .CTRL_W(CTRL_W),
+    .EXT_BSCAN(EXT_BSCAN)
 ) u_iw_dbg_regs_chk (.*);

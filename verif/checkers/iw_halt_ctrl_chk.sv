@@ -1,40 +1,61 @@
-// imp-watch halt control checker: break latency, cause-bit set and clear rules and the
-// output relations of iw_halt_ctrl.
+// imp-watch halt control checker: break latency, cause-bit set and clear rules, the
+// output relations, the trigger pulses and the external halt of iw_halt_ctrl.
 module iw_halt_ctrl_chk #(
     parameter integer NUM_WP = 2
 ) (
-    input wire              clk_i,
-    input wire              rst_ni,
-    input wire [NUM_WP-1:0] wp_hit_s1_i,
-    input wire [       5:0] dr_ctrl_q_i,
-    input wire [       5:0] dr_ctrl_d_i,
-    input wire [NUM_WP-1:0] dr_wp_cause_clr_i,
-    input wire              dr_req_cause_clr_i,
-    input wire [NUM_WP-1:0] dr_mon_clr_i,
-    input wire              break_o,
-    input wire              freeze_o,
-    input wire              dbgack_o,
-    input wire              intdis_o,
-    input wire              monitor_irq_o,
-    input wire [NUM_WP-1:0] hc_wp_cause_o,
-    input wire              hc_req_cause_o,
-    input wire [NUM_WP-1:0] hc_mon_event_o,
-    input wire              hc_halted_o,
-    input wire              hc_capture_o,
-    input wire              hc_release_o,
-    input wire [NUM_WP-1:0] hc_hit_o
+    input wire                clk_i,
+    input wire                rst_ni,
+    input wire [  NUM_WP-1:0] wp_fire_s1_i,
+    input wire [2*NUM_WP-1:0] wp_action_i,
+    input wire                bs_ext_halt_s1_i,
+    input wire [         5:0] dr_ctrl_q_i,
+    input wire [         5:0] dr_ctrl_d_i,
+    input wire [  NUM_WP-1:0] dr_wp_cause_clr_i,
+    input wire                dr_req_cause_clr_i,
+    input wire                dr_ext_cause_clr_i,
+    input wire [  NUM_WP-1:0] dr_mon_clr_i,
+    input wire                break_o,
+    input wire                freeze_o,
+    input wire                dbgack_o,
+    input wire                intdis_o,
+    input wire                monitor_irq_o,
+    input wire [  NUM_WP-1:0] trig_o,
+    input wire [  NUM_WP-1:0] hc_wp_cause_o,
+    input wire                hc_req_cause_o,
+    input wire                hc_ext_cause_o,
+    input wire [  NUM_WP-1:0] hc_mon_event_o,
+    input wire                hc_halted_o,
+    input wire                hc_halt_rise_o,
+    input wire                hc_capture_o,
+    input wire                hc_release_o,
+    input wire [  NUM_WP-1:0] hc_hit_o,
+    input wire                hc_ext_hit_o
 );
   // The shared include declares every project constant; a checker uses only a few.
   /* verilator lint_off UNUSEDPARAM */
   `include "imp_watch_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Halted as the cause bits say, and the hits the protocol records in each mode.
-  wire              chk_halted = (|hc_wp_cause_o) || hc_req_cause_o;
-  wire              chk_mon_en = dr_ctrl_q_i[IW_CTRL_MON_EN];
-  wire [NUM_WP-1:0] chk_recorded = chk_halted ? '0 : wp_hit_s1_i;
-  wire [NUM_WP-1:0] chk_halt_hits = chk_mon_en ? '0 : chk_recorded;
-  wire [NUM_WP-1:0] chk_mon_hits = chk_mon_en ? chk_recorded : '0;
+  // Halted as the cause bits say, the fires the protocol takes (none while halted), and
+  // those that halt or raise a monitor event, by ACTION and MON_EN.
+  wire                 chk_halted = (|hc_wp_cause_o) || hc_req_cause_o || hc_ext_cause_o;
+  wire                 chk_mon_en = dr_ctrl_q_i[IW_CTRL_MON_EN];
+  wire    [NUM_WP-1:0] chk_recorded = chk_halted ? '0 : wp_fire_s1_i;
+  reg     [NUM_WP-1:0] chk_act_halt;
+  reg     [NUM_WP-1:0] chk_act_mon;
+  integer              chk_index;
+  always @(*) begin
+    for (chk_index = 0; chk_index < NUM_WP; chk_index = chk_index + 1) begin
+      chk_act_halt[chk_index] = wp_action_i[2*chk_index+:2] == 2'b11 ||
+          (wp_action_i[2*chk_index+:2] == 2'b00 && !chk_mon_en);
+      chk_act_mon[chk_index] = wp_action_i[2*chk_index+:2] == 2'b01 ||
+          (wp_action_i[2*chk_index+:2] == 2'b00 && chk_mon_en);
+    end
+  end
+  wire [NUM_WP-1:0] chk_halt_hits = chk_recorded & chk_act_halt;
+  wire [NUM_WP-1:0] chk_mon_hits = chk_recorded & chk_act_mon;
+  wire              chk_ext_event = bs_ext_halt_s1_i && !chk_halted;
+  wire [NUM_WP-1:0] chk_trig_only = chk_recorded & ~chk_act_halt & ~chk_act_mon;
 
   // The assertions are wrapped by hand: the formatter would put each $past() argument on
   // a line of its own.
@@ -42,7 +63,7 @@ module iw_halt_ctrl_chk #(
   // break_o rises only on the edge after a recorded halt-mode hit, or with REQ.
   a_break_rise_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $rose(break_o) |-> $past(|chk_halt_hits) || hc_req_cause_o);
+      $rose(break_o) |-> $past(|chk_halt_hits) || hc_req_cause_o || hc_ext_cause_o);
   // A recorded halt-mode hit halts on the next edge with its cause bits: latency 1.
   a_break_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |chk_halt_hits |=>
@@ -111,12 +132,49 @@ module iw_halt_ctrl_chk #(
 
   // Capture interface: the recorded hits, an event, and the release after this edge.
   a_hit_recorded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hc_hit_o == chk_recorded);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hc_hit_o == (chk_halt_hits | chk_mon_hits));
   a_capture_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hc_capture_o == (|chk_recorded));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hc_capture_o == ((|(chk_halt_hits | chk_mon_hits)) || chk_ext_event));
   a_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       1'b1 |=> $past(hc_release_o) == (!chk_halted && hc_mon_event_o == '0));
+
+  // Release 2.0: trigger pulses, trigger-only fires, the external halt and the halt start.
+  // trig_o is one clock for each fire taken, whatever its action, and nothing else.
+  a_trig_per_fire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> trig_o == $past(chk_recorded));
+  // No fire is taken while halted: no trigger pulse follows a halted clock.
+  a_no_fire_while_halted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_halted |=> trig_o == '0);
+  // A trigger-only fire (ACTION 10) sets no cause and no MON bit.
+  a_trigger_only_no_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=>
+      (((hc_wp_cause_o & ~$past(hc_wp_cause_o)) | (hc_mon_event_o & ~$past(hc_mon_event_o))) &
+      $past(chk_trig_only)) == '0);
+  // EXT is set on the edge after ext_halt_i is sampled, halted or not, and halts.
+  a_ext_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bs_ext_halt_s1_i |=> hc_ext_cause_o && break_o && freeze_o);
+  a_ext_rise_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(hc_ext_cause_o) |-> $past(bs_ext_halt_s1_i));
+  // EXT clears only by its W1C strobe, and not while the request is still sampled high.
+  a_ext_no_spurious_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $fell(hc_ext_cause_o) |-> $past(dr_ext_cause_clr_i) && !$past(bs_ext_halt_s1_i));
+  a_ext_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_ext_cause_clr_i && !bs_ext_halt_s1_i |=> !hc_ext_cause_o);
+  // The EXT capture event: an external halt request sampled while not halted.
+  a_ext_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hc_ext_hit_o == chk_ext_event);
+  // Halt start: on this edge halted rises.
+  a_halt_rise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> $past(hc_halt_rise_o) == (break_o && !$past(break_o)));
 
   // verilog_format: on
 

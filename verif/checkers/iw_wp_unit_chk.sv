@@ -1,5 +1,5 @@
-// imp-watch watchpoint checker: the watchpoint rule, the register loads and the read
-// map of iw_wp_unit, bound into every instance.
+// imp-watch watchpoint checker: the watchpoint rule, the register loads, the read map,
+// the fire, the pass counter and the chain latch of iw_wp_unit, bound into every instance.
 module iw_wp_unit_chk #(
     parameter integer ADDR_W = 32,
     parameter integer DATA_W = 32,
@@ -16,25 +16,45 @@ module iw_wp_unit_chk #(
     input wire [DATA_W-1:0] bs_data_s1_i,
     input wire [CTRL_W-1:0] bs_ctrl_s1_i,
     input wire              bs_extern_s1_i,
+    input wire              hc_halted_i,
+    input wire              hc_halt_rise_i,
+    input wire              wp_range_i,
+    input wire              wp_chain_i,
+    input wire              wp_dep_fire_i,
     input wire [      31:0] wp_rdata_o,
     input wire              wp_hit_s1_o,
+    input wire              wp_fire_s1_o,
+    input wire              wp_chain_o,
+    input wire [       1:0] wp_action_o,
     // Registers of the unit
     input wire [ADDR_W-1:0] wp_addr_value_q,
     input wire [ADDR_W-1:0] wp_addr_mask_q,
     input wire [DATA_W-1:0] wp_data_value_q,
     input wire [DATA_W-1:0] wp_data_mask_q,
     input wire              wp_enable_q,
-    input wire [       5:0] wp_ctrl_value_q,
-    input wire [       5:0] wp_ctrl_mask_q
+    input wire [       7:0] wp_ctrl_value_q,
+    input wire [       7:0] wp_ctrl_mask_q,
+    input wire [       1:0] wp_addr_mode_q,
+    input wire [       1:0] wp_action_q,
+    input wire [      15:0] wp_pass_q,
+    input wire              wp_pass_zero_q,
+    input wire              wp_chain_q
 );
   // The shared include declares every project constant; a checker uses only a few.
   /* verilator lint_off UNUSEDPARAM */
   `include "imp_watch_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // The rule written field by field: the masked difference of each field is zero.
-  wire [5:0] chk_ctrl_sample = {bs_extern_s1_i, bs_ctrl_s1_i[IW_WPC_EXTERN-1:0]};
-  wire chk_addr_match = ((bs_addr_s1_i ^ wp_addr_value_q) & ~wp_addr_mask_q) == '0;
+  // The rule written field by field: the masked difference of each field is zero, the
+  // address by its mode on the masked values.
+  wire [7:0] chk_ctrl_sample = {
+    wp_range_i, wp_chain_i, bs_extern_s1_i, bs_ctrl_s1_i[IW_WPC_EXTERN-1:0]
+  };
+  wire [ADDR_W-1:0] chk_addr_a = bs_addr_s1_i & ~wp_addr_mask_q;
+  wire [ADDR_W-1:0] chk_addr_v = wp_addr_value_q & ~wp_addr_mask_q;
+  wire chk_addr_match = wp_addr_mode_q == 2'b01 ? chk_addr_a >= chk_addr_v :
+      wp_addr_mode_q == 2'b10 ? chk_addr_a < chk_addr_v :
+      wp_addr_mode_q == 2'b11 ? chk_addr_a != chk_addr_v : chk_addr_a == chk_addr_v;
   wire chk_data_match = ((bs_data_s1_i ^ wp_data_value_q) & ~wp_data_mask_q) == '0;
   wire chk_ctrl_match = ((chk_ctrl_sample ^ wp_ctrl_value_q) & ~wp_ctrl_mask_q) == '0;
   wire chk_rule_hit = wp_enable_q && !dr_disable_i && bs_valid_s1_i && chk_addr_match &&
@@ -71,15 +91,15 @@ module iw_wp_unit_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_data_mask_q == (
       $past(chk_wr(IW_WPR_DATA_MASK)) ? $past(dr_wp_wdata_i[DATA_W-1:0]) : $past(wp_data_mask_q)));
   a_load_ctrl_value :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> {wp_enable_q, wp_ctrl_value_q}
-      == ($past(chk_wr(IW_WPR_CTRL_VALUE)) ?
-      {$past(dr_wp_wdata_i[IW_WPC_ENABLE]), $past(dr_wp_wdata_i[IW_WPC_CMP_W-1:0])} :
-      $past({wp_enable_q, wp_ctrl_value_q})));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=>
+      {wp_action_q, wp_addr_mode_q, wp_enable_q, wp_ctrl_value_q} ==
+      ($past(chk_wr(IW_WPR_CTRL_VALUE)) ? $past(dr_wp_wdata_i[12:0]) :
+      $past({wp_action_q, wp_addr_mode_q, wp_enable_q, wp_ctrl_value_q})));
   a_load_ctrl_mask :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wp_ctrl_mask_q == (
       $past(chk_wr(IW_WPR_CTRL_MASK)) ? $past(dr_wp_wdata_i[IW_WPC_CMP_W-1:0]) : $past(wp_ctrl_mask_q)));
 
-  // Read map: the selected register zero-extended; RANGE, CHAIN and indices 6, 7 read 0.
+  // Read map: the selected register zero-extended; index 7 reads 0.
   a_read_addr_value :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dr_wp_sel_i == IW_WPR_ADDR_VALUE |-> wp_rdata_o == 32'(wp_addr_value_q));
@@ -94,13 +114,62 @@ module iw_wp_unit_chk #(
       dr_wp_sel_i == IW_WPR_DATA_MASK |-> wp_rdata_o == 32'(wp_data_mask_q));
   a_read_ctrl_value :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dr_wp_sel_i == IW_WPR_CTRL_VALUE |->
-      wp_rdata_o == ((32'(wp_enable_q) << IW_WPC_ENABLE) | 32'(wp_ctrl_value_q)));
+      wp_rdata_o == 32'({wp_action_q, wp_addr_mode_q, wp_enable_q, wp_ctrl_value_q}));
   a_read_ctrl_mask :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dr_wp_sel_i == IW_WPR_CTRL_MASK |-> wp_rdata_o == 32'(wp_ctrl_mask_q));
   a_read_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dr_wp_sel_i > IW_WPR_CTRL_MASK |-> wp_rdata_o == '0);
+      dr_wp_sel_i > IW_WPR_PASS |-> wp_rdata_o == '0);
+
+  // Release 2.0: the fire, the pass counter and the chain latch.
+  wire chk_counted = wp_hit_s1_o && !hc_halted_i;
+  wire chk_ctrl_wr = chk_wr(IW_WPR_CTRL_VALUE);
+  wire chk_pass_wr = chk_wr(IW_WPR_PASS);
+  // The fire: a counted match with the count at zero, never while halted.
+  a_fire_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wp_fire_s1_o == (chk_counted && wp_pass_q == '0));
+  a_no_fire_while_halted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hc_halted_i |-> !wp_fire_s1_o);
+  // ZERO is the registered "count is zero", in step with the count.
+  a_pass_zero_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wp_pass_zero_q == (wp_pass_q == '0));
+  // A write loads the count, winning over a step; a counted match with a count left steps
+  // it down by one; nothing else moves it, so it never wraps.
+  a_pass_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_pass_wr |=> wp_pass_q == $past(dr_wp_wdata_i[15:0]));
+  a_pass_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !chk_pass_wr && chk_counted && wp_pass_q != '0 |=> wp_pass_q == $past(wp_pass_q) - 16'd1);
+  a_pass_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !chk_pass_wr && !(chk_counted && wp_pass_q != '0) |=> $stable(wp_pass_q));
+  a_pass_never_wraps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !chk_pass_wr && wp_pass_q == '0 |=> wp_pass_q == '0);
+  a_read_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dr_wp_sel_i == IW_WPR_PASS |-> wp_rdata_o == 32'(wp_pass_q));
+  // Chain latch: a control write or a halt start clears it over a set, a fire sets it
+  // over the dependent's fire, which clears it; otherwise it holds.
+  a_chain_clear_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_ctrl_wr || hc_halt_rise_i |=> !wp_chain_q);
+  a_chain_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !chk_ctrl_wr && !hc_halt_rise_i && wp_fire_s1_o |=> wp_chain_q);
+  a_chain_dep_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !chk_ctrl_wr && !hc_halt_rise_i && !wp_fire_s1_o && wp_dep_fire_i |=> !wp_chain_q);
+  a_chain_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !chk_ctrl_wr && !hc_halt_rise_i && !wp_fire_s1_o && !wp_dep_fire_i |=> $stable(wp_chain_q));
+  a_chain_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wp_chain_o == wp_chain_q);
+  a_action_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wp_action_o == wp_action_q);
 
   // verilog_format: on
 

@@ -27,30 +27,43 @@ module iw_halt_ctrl_fv #(
   wire              hc_capture_o;
   wire              hc_release_o;
   wire [NUM_WP-1:0] hc_hit_o;
+  // Release 2.0 ports: ACTION 00 everywhere and no external halt keep the 1.0 protocol
+  // proved here; their own rules are checked by the bound checker in simulation.
+  wire [NUM_WP-1:0] trig_o;
+  wire              hc_ext_cause_o;
+  wire              hc_halt_rise_o;
+  wire              hc_ext_hit_o;
 
   iw_halt_ctrl #(
       .NUM_WP(NUM_WP)
   ) u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .wp_hit_s1_i       (wp_hit_s1_i),
+      .wp_fire_s1_i      (wp_hit_s1_i),
+      .wp_action_i       ({2 * NUM_WP{1'b0}}),
+      .bs_ext_halt_s1_i  (1'b0),
       .dr_ctrl_q_i       (dr_ctrl_q_i),
       .dr_ctrl_d_i       (dr_ctrl_d_i),
       .dr_wp_cause_clr_i (dr_wp_cause_clr_i),
       .dr_req_cause_clr_i(dr_req_cause_clr_i),
+      .dr_ext_cause_clr_i(1'b0),
       .dr_mon_clr_i      (dr_mon_clr_i),
       .break_o           (break_o),
       .freeze_o          (freeze_o),
       .dbgack_o          (dbgack_o),
       .intdis_o          (intdis_o),
       .monitor_irq_o     (monitor_irq_o),
+      .trig_o            (trig_o),
       .hc_wp_cause_o     (hc_wp_cause_o),
       .hc_req_cause_o    (hc_req_cause_o),
+      .hc_ext_cause_o    (hc_ext_cause_o),
       .hc_mon_event_o    (hc_mon_event_o),
       .hc_halted_o       (hc_halted_o),
+      .hc_halt_rise_o    (hc_halt_rise_o),
       .hc_capture_o      (hc_capture_o),
       .hc_release_o      (hc_release_o),
-      .hc_hit_o          (hc_hit_o)
+      .hc_hit_o          (hc_hit_o),
+      .hc_ext_hit_o      (hc_ext_hit_o)
   );
 
   // Halt-mode and monitor-mode hits of this clock as the protocol records them: none

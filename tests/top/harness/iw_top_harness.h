@@ -341,6 +341,8 @@ class Harness {
     top_->spi_sclk_i = 0;
     top_->spi_cs_ni = 1;
     top_->spi_mosi_i = 0;
+    top_->ext_halt_i = 0;
+    top_->aux_rdata_i = 0;
     apply_sys_pins();
     top_->eval();
     model = iw::Model(iw::ModelConfig{(int)top_->obs_num_wp_o, 32, 32});

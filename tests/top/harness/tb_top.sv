@@ -34,6 +34,13 @@ module tb_top #(
     input  wire [      31:0] mbox_c2h_data_i,
     input  wire              mbox_c2h_valid_i,
     output wire              mbox_c2h_ready_o,
+    output wire [NUM_WP-1:0] trig_o,
+    input  wire              ext_halt_i,
+    output wire              aux_valid_o,
+    output wire              aux_write_o,
+    output wire [       7:0] aux_addr_o,
+    output wire [      31:0] aux_wdata_o,
+    input  wire [      31:0] aux_rdata_i,
     // Observation of the register file's access port and event inputs.
     output wire              obs_acc_valid_o,
     output wire              obs_acc_write_o,
@@ -79,7 +86,14 @@ module tb_top #(
       .mbox_h2c_ready_i(mbox_h2c_ready_i),
       .mbox_c2h_data_i (mbox_c2h_data_i),
       .mbox_c2h_valid_i(mbox_c2h_valid_i),
-      .mbox_c2h_ready_o(mbox_c2h_ready_o)
+      .mbox_c2h_ready_o(mbox_c2h_ready_o),
+      .trig_o          (trig_o),
+      .ext_halt_i      (ext_halt_i),
+      .aux_valid_o     (aux_valid_o),
+      .aux_write_o     (aux_write_o),
+      .aux_addr_o      (aux_addr_o),
+      .aux_wdata_o     (aux_wdata_o),
+      .aux_rdata_i     (aux_rdata_i)
   );
 
   assign obs_acc_valid_o    = u_dut.u_dbg_regs.ha_acc_valid_i;

@@ -229,6 +229,8 @@ class Bench {
 
 void Bench::power_up() {
   drive_idle_inputs();
+  dut_->ext_halt_i = 0;
+  dut_->aux_rdata_i = 0;
   // Resets at 1 first, so that the falls of rst_ni and TRST_n are edges the RTL sees.
   pins_ = Pins{};
   pins_.trst_n = true;

@@ -1,6 +1,7 @@
 // System-domain core of imp-watch, wired as the top level wires it, with the JTAG and
 // SPI sides of the host arbiter driven from the testbench (no crossings, no reset
 // synchronizer). Bus ports are 32 bits wide; the low ADDR_W/DATA_W/NUM_WP bits are used.
+// The external halt request and the auxiliary read data are tied to 0.
 module tb_sysside #(
     parameter integer NUM_WP = 2,
     parameter integer ADDR_W = 32,
@@ -42,6 +43,12 @@ module tb_sysside #(
     input  wire [31:0] mbox_c2h_data_i,
     input  wire        mbox_c2h_valid_i,
     output wire        mbox_c2h_ready_o,
+    // Cross-trigger pulses and the auxiliary register port's strobes
+    output wire [ 2:0] trig_o,
+    output wire        aux_valid_o,
+    output wire        aux_write_o,
+    output wire [ 7:0] aux_addr_o,
+    output wire [31:0] aux_wdata_o,
     // Observation: arbitrated access, its read data, the SPI verdict, the build's sizes
     output wire        ha_acc_valid_o,
     output wire        ha_acc_write_o,
@@ -74,6 +81,7 @@ module tb_sysside #(
   wire [  IW_CTRL_W-1:0] dr_ctrl_d;
   wire [     NUM_WP-1:0] dr_wp_cause_clr;
   wire                   dr_req_cause_clr;
+  wire                   dr_ext_cause_clr;
   wire [     NUM_WP-1:0] dr_mon_clr;
   wire [     NUM_WP-1:0] dr_wp_wr_en;
   wire [IW_WP_SEL_W-1:0] dr_wp_sel;
@@ -89,15 +97,23 @@ module tb_sysside #(
   wire [     DATA_W-1:0] bs_data_s1;
   wire [     CTRL_W-1:0] bs_ctrl_s1;
   wire [     NUM_WP-1:0] bs_extern_s1;
+  wire                   bs_ext_halt_s1;
   wire [     NUM_WP-1:0] wp_hit_s1;
+  wire [     NUM_WP-1:0] wp_fire_s1;
+  wire [   2*NUM_WP-1:0] wp_action;
+  wire [     NUM_WP-1:0] wp_chain;
+  wire [     NUM_WP-1:0] hc_trig;
 
   wire [     NUM_WP-1:0] hc_wp_cause;
   wire                   hc_req_cause;
+  wire                   hc_ext_cause;
   wire [     NUM_WP-1:0] hc_mon_event;
   wire                   hc_halted;
+  wire                   hc_halt_rise;
   wire                   hc_capture;
   wire                   hc_release;
   wire [     NUM_WP-1:0] hc_hit;
+  wire                   hc_ext_hit;
 
   wire                   mb_h2c_full;
   wire                   mb_c2h_full;
@@ -112,6 +128,7 @@ module tb_sysside #(
   assign ha_spi_grant_o  = ha_spi_grant;
   assign ha_spi_refuse_o = ha_spi_refuse;
   assign dr_rdata_o      = dr_rdata;
+  assign trig_o          = 3'(hc_trig);
 
   iw_host_arb u_host_arb (
       .clk_i            (clk_i),
@@ -152,6 +169,7 @@ module tb_sysside #(
       .ha_spi_refuse_i    (ha_spi_refuse),
       .hc_wp_cause_i      (hc_wp_cause),
       .hc_req_cause_i     (hc_req_cause),
+      .hc_ext_cause_i     (hc_ext_cause),
       .hc_mon_event_i     (hc_mon_event),
       .hc_halted_i        (hc_halted),
       .hc_dbgack_i        (dbgack_o),
@@ -159,6 +177,7 @@ module tb_sysside #(
       .hc_capture_i       (hc_capture),
       .hc_release_i       (hc_release),
       .hc_hit_i           (hc_hit),
+      .hc_ext_hit_i       (hc_ext_hit),
       .bs_addr_s1_i       (bs_addr_s1),
       .bs_data_s1_i       (bs_data_s1),
       .bs_ctrl_s1_i       (bs_ctrl_s1),
@@ -169,11 +188,13 @@ module tb_sysside #(
       .mb_h2c_overflow_i  (mb_h2c_overflow),
       .mb_c2h_empty_read_i(mb_c2h_empty_read),
       .mb_c2h_data_i      (mb_c2h_data),
+      .aux_rdata_i        (32'd0),
       .dr_rdata_o         (dr_rdata),
       .dr_ctrl_q_o        (dr_ctrl_q),
       .dr_ctrl_d_o        (dr_ctrl_d),
       .dr_wp_cause_clr_o  (dr_wp_cause_clr),
       .dr_req_cause_clr_o (dr_req_cause_clr),
+      .dr_ext_cause_clr_o (dr_ext_cause_clr),
       .dr_mon_clr_o       (dr_mon_clr),
       .dr_wp_wr_en_o      (dr_wp_wr_en),
       .dr_wp_sel_o        (dr_wp_sel),
@@ -181,7 +202,11 @@ module tb_sysside #(
       .dr_mb_push_o       (dr_mb_push),
       .dr_mb_pop_o        (dr_mb_pop),
       .dr_mb_wdata_o      (dr_mb_wdata),
-      .dr_mb_flag_clr_o   (dr_mb_flag_clr)
+      .dr_mb_flag_clr_o   (dr_mb_flag_clr),
+      .dr_aux_valid_o     (aux_valid_o),
+      .dr_aux_write_o     (aux_write_o),
+      .dr_aux_addr_o      (aux_addr_o),
+      .dr_aux_wdata_o     (aux_wdata_o)
   );
 
   iw_bus_sample #(
@@ -190,23 +215,45 @@ module tb_sysside #(
       .DATA_W(DATA_W),
       .CTRL_W(CTRL_W)
   ) u_bus_sample (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .bus_valid_i   (bus_valid_i),
-      .bus_addr_i    (bus_addr_i[ADDR_W-1:0]),
-      .bus_data_i    (bus_data_i[DATA_W-1:0]),
-      .bus_ctrl_i    (bus_ctrl_i),
-      .bus_extern_i  (bus_extern_i[NUM_WP-1:0]),
-      .bs_valid_s1_o (bs_valid_s1),
-      .bs_addr_s1_o  (bs_addr_s1),
-      .bs_data_s1_o  (bs_data_s1),
-      .bs_ctrl_s1_o  (bs_ctrl_s1),
-      .bs_extern_s1_o(bs_extern_s1)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .bus_valid_i     (bus_valid_i),
+      .bus_addr_i      (bus_addr_i[ADDR_W-1:0]),
+      .bus_data_i      (bus_data_i[DATA_W-1:0]),
+      .bus_ctrl_i      (bus_ctrl_i),
+      .bus_extern_i    (bus_extern_i[NUM_WP-1:0]),
+      .ext_halt_i      (1'b0),
+      .bs_valid_s1_o   (bs_valid_s1),
+      .bs_ext_halt_s1_o(bs_ext_halt_s1),
+      .bs_addr_s1_o    (bs_addr_s1),
+      .bs_data_s1_o    (bs_data_s1),
+      .bs_ctrl_s1_o    (bs_ctrl_s1),
+      .bs_extern_s1_o  (bs_extern_s1)
   );
 
+  // Watchpoint n takes RANGE and CHAIN from watchpoint n+1 and the dependent's fire from
+  // watchpoint n-1, as the top level wires them.
   genvar wp_index;
   generate
     for (wp_index = 0; wp_index < NUM_WP; wp_index = wp_index + 1) begin : g_wp
+      wire wp_range_in;
+      wire wp_chain_in;
+      wire wp_dep_fire_in;
+
+      if (wp_index == NUM_WP - 1) begin : g_last
+        assign wp_range_in = 1'b0;
+        assign wp_chain_in = 1'b0;
+      end else begin : g_next
+        assign wp_range_in = wp_hit_s1[wp_index+1];
+        assign wp_chain_in = wp_chain[wp_index+1];
+      end
+
+      if (wp_index == 0) begin : g_first
+        assign wp_dep_fire_in = 1'b0;
+      end else begin : g_prev
+        assign wp_dep_fire_in = wp_fire_s1[wp_index-1];
+      end
+
       iw_wp_unit #(
           .ADDR_W(ADDR_W),
           .DATA_W(DATA_W),
@@ -223,8 +270,16 @@ module tb_sysside #(
           .bs_data_s1_i  (bs_data_s1),
           .bs_ctrl_s1_i  (bs_ctrl_s1),
           .bs_extern_s1_i(bs_extern_s1[wp_index]),
+          .hc_halted_i   (hc_halted),
+          .hc_halt_rise_i(hc_halt_rise),
+          .wp_range_i    (wp_range_in),
+          .wp_chain_i    (wp_chain_in),
+          .wp_dep_fire_i (wp_dep_fire_in),
           .wp_rdata_o    (wp_rdata[wp_index*32+:32]),
-          .wp_hit_s1_o   (wp_hit_s1[wp_index])
+          .wp_hit_s1_o   (wp_hit_s1[wp_index]),
+          .wp_fire_s1_o  (wp_fire_s1[wp_index]),
+          .wp_chain_o    (wp_chain[wp_index]),
+          .wp_action_o   (wp_action[2*wp_index+:2])
       );
     end
   endgenerate
@@ -234,24 +289,31 @@ module tb_sysside #(
   ) u_halt_ctrl (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .wp_hit_s1_i       (wp_hit_s1),
+      .wp_fire_s1_i      (wp_fire_s1),
+      .wp_action_i       (wp_action),
+      .bs_ext_halt_s1_i  (bs_ext_halt_s1),
       .dr_ctrl_q_i       (dr_ctrl_q),
       .dr_ctrl_d_i       (dr_ctrl_d),
       .dr_wp_cause_clr_i (dr_wp_cause_clr),
       .dr_req_cause_clr_i(dr_req_cause_clr),
+      .dr_ext_cause_clr_i(dr_ext_cause_clr),
       .dr_mon_clr_i      (dr_mon_clr),
       .break_o           (break_o),
       .freeze_o          (freeze_o),
       .dbgack_o          (dbgack_o),
       .intdis_o          (intdis_o),
       .monitor_irq_o     (monitor_irq_o),
+      .trig_o            (hc_trig),
       .hc_wp_cause_o     (hc_wp_cause),
       .hc_req_cause_o    (hc_req_cause),
+      .hc_ext_cause_o    (hc_ext_cause),
       .hc_mon_event_o    (hc_mon_event),
       .hc_halted_o       (hc_halted),
+      .hc_halt_rise_o    (hc_halt_rise),
       .hc_capture_o      (hc_capture),
       .hc_release_o      (hc_release),
-      .hc_hit_o          (hc_hit)
+      .hc_hit_o          (hc_hit),
+      .hc_ext_hit_o      (hc_ext_hit)
   );
 
   iw_mailbox u_mailbox (

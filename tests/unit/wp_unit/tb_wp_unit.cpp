@@ -103,6 +103,11 @@ class Bench {
     dut_->bs_data_s1_i = 0;
     dut_->bs_ctrl_s1_i = 0;
     dut_->bs_extern_s1_i = 0;
+    dut_->hc_halted_i = 0;
+    dut_->hc_halt_rise_i = 0;
+    dut_->wp_range_i = 0;
+    dut_->wp_chain_i = 0;
+    dut_->wp_dep_fire_i = 0;
   }
 
   void check_reset_state(const char* when) {
