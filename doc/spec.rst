@@ -708,7 +708,8 @@ access (the arbitrated access of `Host arbitration`_)::
   arbitrated access (which comes from the JTAG channel's and the SPI port's flops
   through the arbiter): valid = access & address = AUX_DATA. They are not flops;
   the SDC budget of `Top-level ports`_ covers them. ``aux_wdata_o`` and
-  ``aux_write_o`` follow the access bus and are meaningful only with valid.
+  ``aux_write_o`` follow the arbitrated access whatever its address (so they may
+  change without valid) and are meaningful only with valid.
 * ``aux_addr_o`` is the INDEX flop of AUX_ADDR.
 * ``aux_rdata_i`` is sampled on the access edge as the read data (zero wait
   states), so a companion answers from flops and may pop on the access edge
@@ -972,7 +973,7 @@ iw_wp_unit #(ADDR_W, DATA_W, CTRL_W)
    in: ``clk_i``, ``rst_ni``, ``dr_wp_wr_en_i``, ``dr_wp_sel_i[2:0]``,
    ``dr_wp_wdata_i[31:0]``, ``dr_disable_i``, ``bs_valid_s1_i``,
    ``bs_addr_s1_i``, ``bs_data_s1_i``, ``bs_ctrl_s1_i``, ``bs_extern_s1_i``
-   (this watchpoint's pin), ``hc_halted_i`` (the halted flop), ``hc_halt_start_i``
+   (this watchpoint's pin), ``hc_halted_i`` (the halted flop), ``hc_halt_rise_i``
    (halted rises on this edge), ``wp_range_i`` (match of watchpoint n+1, 0 for
    the highest), ``wp_chain_i`` (chain latch of watchpoint n+1, 0 for the
    highest), ``wp_dep_fire_i`` (fire of watchpoint n-1, 0 for watchpoint 0).
@@ -999,7 +1000,7 @@ iw_halt_ctrl #(NUM_WP)
    ``break_o``, ``freeze_o``, ``dbgack_o``, ``intdis_o``, ``monitor_irq_o``,
    ``trig_o[NUM_WP-1:0]``, ``hc_wp_cause_o``, ``hc_req_cause_o``,
    ``hc_ext_cause_o``, ``hc_mon_event_o``, ``hc_halted_o`` (all flops),
-   ``hc_halt_start_o``, ``hc_capture_o``, ``hc_release_o``, ``hc_hit_o``,
+   ``hc_halt_rise_o``, ``hc_capture_o``, ``hc_release_o``, ``hc_hit_o``,
    ``hc_ext_hit_o`` (combinational, about this edge). Fires are gated by
    not-halted again here, so that the unit keeps the protocol on its own.
 
