@@ -607,14 +607,14 @@ address mask = 0, data mask = 0xFFFFFFFF, control value = 0x109 (ENABLE, nOPC,
 nRW), control mask = 0xF6 (ignore RANGE, CHAIN, EXTERN, nTRANS and MAS).
 
 Address range lo <= A < hi, halting on watchpoint 0 (address masks 0, data masks
-0xFFFFFFFF): watchpoint 1 address value hi, ADDR_MODE 10, ACTION 10, control value 0x1500, control mask 0xFF (it ignores
-its own control bits); watchpoint 0 address value lo, ADDR_MODE 01, control value
-0x380 (ENABLE, RANGE, mode 01), control mask 0x7F. RANGE value 0 with mask 0
-instead excludes the partner's addresses.
+0xFFFFFFFF): watchpoint 1 address value hi, control value 0x1500 (ENABLE, ADDR_MODE
+10, ACTION 10), control mask 0xFF (it ignores its own control bits); watchpoint 0
+address value lo, control value 0x380 (ENABLE, RANGE, ADDR_MODE 01), control mask
+0x7F. RANGE value 0 with mask 0 instead excludes the partner's addresses.
 
 "B only after A", once: watchpoint 1 watches A with ACTION 10; watchpoint 0
-watches B with CHAIN value 1, control mask 0xBF (only CHAIN compared). The fire of watchpoint 0 clears
-watchpoint 1's latch, so the next B needs a new A.
+watches B with CHAIN value 1 and control mask 0xBF (only CHAIN compared). The fire
+of watchpoint 0 clears watchpoint 1's latch, so the next B needs a new A.
 
 System pipeline and break latency
 =================================
