@@ -979,7 +979,7 @@ iw_wp_unit #(ADDR_W, DATA_W, CTRL_W)
    highest), ``wp_dep_fire_i`` (fire of watchpoint n-1, 0 for watchpoint 0).
    out: ``wp_rdata_o[31:0]`` (register ``dr_wp_sel_i``, zero-extended),
    ``wp_hit_s1_o`` (match_n, combinational), ``wp_fire_s1_o`` (fire_n,
-   combinational), ``wp_chain_o`` (the chain latch, flop; left unconnected on
+   combinational), ``wp_chain_o`` (the chain latch, flop; unused on
    watchpoint 0, where synthesis removes it), ``wp_action_o[1:0]`` (the ACTION
    flops). Holds the value/mask registers, ADDR_MODE, ACTION, the PASS count and
    its ZERO flop.
