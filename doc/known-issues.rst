@@ -124,10 +124,19 @@ Known weaknesses
   refuse is never reached; the arbiter always answers (checked by the arbiter's
   ``a_request_answered``). It is counted as missed by ``make coverage``, not waived.
 
-- Mutant m30 of ``verif/mutants.tsv`` (the arbiter's idle write-data default) is
+- Mutant m30 of ``verif/mutants.tsv`` (the arbiter's idle write-data default) was
   proved equivalent at the top-level pins by eqy for the default parameters only;
-  at the arbiter's own ports the idle value differs, and the specification leaves it
-  open.
+  at the arbiter's own ports the idle value differs. In 2.0 the arbitrated write data
+  reaches ``aux_wdata_o`` without a valid gate (with the gate, ``make sta`` on an
+  uncommitted variant reported -105.2 ps at ``aux_wdata_o[0]`` before placement), so
+  m30 is no longer equivalent at the pins and ``make mutants`` reports it SURVIVED.
+  The specification now fixes ``aux_wdata_o`` and ``aux_write_o`` at 0 between
+  accesses; no test checks that yet, and the row still names ``host_arb/seed1`` and
+  "equivalent (eqy)".
+- ``make mutants`` on the 2.0 RTL: 30 rows, 19 KILLED, 10 INVALID, 1 SURVIVED (m30,
+  above). The INVALID rows (m04, m10, m13, m14, m15, m16, m18, m21, m24, m25) name
+  runs that fail against the 1.0 reference model (see `Failing tests`_), so the
+  unmutated copy does not pass them; their old text is at the line numbers given.
 
 - ``aux_valid_o``, ``aux_write_o`` and ``aux_wdata_o`` are decodes of the arbitrated
   access (specification, "Auxiliary register port"), not flops; ``aux_valid_o`` ends

@@ -708,8 +708,9 @@ access (the arbitrated access of `Host arbitration`_)::
   arbitrated access (which comes from the JTAG channel's and the SPI port's flops
   through the arbiter): valid = access & address = AUX_DATA. They are not flops;
   the SDC budget of `Top-level ports`_ covers them. ``aux_wdata_o`` and
-  ``aux_write_o`` follow the arbitrated access whatever its address (so they may
-  change without valid) and are meaningful only with valid.
+  ``aux_write_o`` carry every arbitrated access whatever its address, so they
+  change without valid during accesses to other registers, and are 0 between
+  accesses; a companion uses them only with valid.
 * ``aux_addr_o`` is the INDEX flop of AUX_ADDR.
 * ``aux_rdata_i`` is sampled on the access edge as the read data (zero wait
   states), so a companion answers from flops and may pop on the access edge
