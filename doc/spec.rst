@@ -10,10 +10,13 @@ Overview
 ========
 
 imp-watch gives a JTAG probe and the host FPGA's SPI link the same access to a
-small register file and to NUM_WP hardware watchpoints. A watchpoint that matches
-a cycle of the control sequencer's bus halts the sequencer (``break_o``) and
+small register file and to NUM_WP hardware watchpoints. A watchpoint that fires
+on a cycle of the control sequencer's bus halts the sequencer (``break_o``) and
 freezes the sample snapshot buffer (``freeze_o``) one system clock after the edge
-that sampled the cycle. The scheme follows "JTAG Debugging Principles", sections
+that sampled the cycle. Release 2.0 adds magnitude address compares, range pairs
+and chained sequences between neighbouring watchpoints, a pass counter and a
+selectable action per watchpoint, cross-trigger pins (``trig_o``,
+``ext_halt_i``) and an auxiliary register port for companion blocks. The scheme follows "JTAG Debugging Principles", sections
 2.4 to 2.6 (scan chain 2, the debug control register, the watchpoint registers and
 their worked example); this block is its own design and implements a subset.
 
@@ -36,6 +39,9 @@ Both hosts reach the register file through one 38-bit access record
    miso <--------|           |<=================| | response   |                +------^------+--> dbgack_o
                  +-----------+ response, clear  | +------------+                       |    --> intdis_o
                                                 |          bus_* --> [ bus_sample ] ---+    --> monitor_irq_o
+                                                |     ext_halt_i -->                        --> trig_o
+                                                |  aux_rdata_i --> dbg_regs --> aux_valid_o, aux_write_o,
+                                                |                               aux_addr_o, aux_wdata_o
 
 ``=>`` marks a clock-domain crossing. Every crossing is described in `Crossings`_.
 
@@ -51,6 +57,8 @@ DATA_W        32            1 to 32; as ADDR_W
 CTRL_W        5             5 only: the control-value layout is fixed
 IR_W          4             4 only: the opcodes are fixed
 IDCODE_VALUE  32'h2A3B4C5D  any value with bit 0 set (IEEE 1149.1 requires it)
+EXT_BSCAN     0             0 or 1: the external boundary-scan port is present (1);
+                            in this block it only sets identification bit 16
 ============= ============= ===========================================================
 
 Top-level ports
@@ -58,7 +66,10 @@ Top-level ports
 
 All system-domain inputs are sampled and all system-domain outputs are launched by
 ``clk_i``. Every output is the output of a flop, except ``spi_miso_o`` and
-``spi_miso_oe_o`` (see `SPI slave`_).
+``spi_miso_oe_o`` (see `SPI slave`_) and the access strobes of the auxiliary port,
+``aux_valid_o``, ``aux_write_o`` and ``aux_wdata_o``, which are decodes of the
+arbitrated register access, itself a decode of system flops (see `Auxiliary
+register port`_).
 
 ================== ===== ============ ==========================================================
 port               dir   width        meaning
@@ -93,7 +104,21 @@ mbox_h2c_ready_i   in    1            chip takes the word on a clock with valid 
 mbox_c2h_data_i    in    32           chip-to-host word
 mbox_c2h_valid_i   in    1            chip offers a word
 mbox_c2h_ready_o   out   1            mailbox can take a chip word
+trig_o             out   NUM_WP       bit n: one-clock pulse for each fire of watchpoint n (flop)
+ext_halt_i         in    1            external halt request, synchronous to ``clk_i``
+aux_valid_o        out   1            an AUX_DATA access is performed this clock (decode)
+aux_write_o        out   1            the access is a write (decode; meaningful with valid)
+aux_addr_o         out   8            AUX_ADDR index (flop)
+aux_wdata_o        out   32           write data (decode; meaningful with valid and write)
+aux_rdata_i        in    32           read data, sampled on the access edge
 ================== ===== ============ ==========================================================
+
+Port timing (``constraints/imp_watch.sdc``): every system-domain port, the new
+ones included, has 40% of the 2000 ps period outside the block (800 ps input or
+output delay on ``clk_i``) and 60% inside. For ``aux_rdata_i`` that means the
+companion drives it from its flops (through at most a read mux selected by its own
+flops or by ``aux_addr_o``, which is a flop), and the block has 1200 ps from the
+pin to the response flops.
 
 Clocks and resets
 =================
@@ -308,7 +333,7 @@ Register map
 
 Addresses are 5 bits. Reserved addresses and reserved bits read 0 and ignore
 writes. Reads of read-only registers have no side effects, except the mailbox data
-register, which pops. W1C: writing 1 clears the bit, writing 0 leaves it; an event
+register, which pops, and AUX_DATA, whose read a companion may take as a pop. W1C: writing 1 clears the bit, writing 0 leaves it; an event
 on the same edge wins over the clear.
 
 ============ ======================= ==========================================
@@ -324,7 +349,10 @@ address      register                access
 0x06         hit capture address     RO
 0x07         hit capture data        RO
 0x08+8n ..   watchpoint n registers  RW, n < NUM_WP (see below)
-0x0D+8n
+0x0E+8n
+0x0F         AUX_ADDR                RW, whatever NUM_WP
+0x17         AUX_DATA                access goes to the auxiliary port, whatever
+                                     NUM_WP
 0x1F         identification          RO
 others       reserved                read 0
 ============ ======================= ==========================================
@@ -338,8 +366,8 @@ bit   name      meaning
 1     DBGRQ     debug request: halts with cause REQ while 1
 2     INTDIS    drives ``intdis_o`` (ORed with halted)
 3     SBZ       should be zero: always reads 0, writes ignored
-4     MON_EN    monitor mode: hits raise events instead of halting
-5     DISABLE   blocks every watchpoint hit
+4     MON_EN    monitor mode: ACTION 00 fires raise events instead of halting
+5     DISABLE   blocks every watchpoint match (not ``ext_halt_i``)
 ===== ========= =========================================================
 
 The worked example writes 0x3F and reads back 0x37.
@@ -352,19 +380,39 @@ bit   name           meaning
 0     DBGACK         ``dbgack_o`` as it stands
 1     DBGRQ          control DBGRQ bit
 2     IFEN           interrupts enabled: NOT ``intdis_o``
-3     HALTED         some halt-cause bit (WPn or REQ) is set; equals ``break_o``
+3     HALTED         some halt-cause bit (WPn, REQ or EXT) is set; equals ``break_o``
 4     JTAG_LEN       sticky: a debug-chain or select Update-DR after a wrong count
 5     JTAG_OVERRUN   sticky: a 38-bit scan not executed because a request was in flight
 6     SPI_FRAME      sticky: an SPI frame dropped (length or leading bit)
 7     SPI_BUSY       sticky: an SPI frame refused for overlapping a JTAG access
 ===== ============== ================================================================
 
-0x02 halt cause (reset 0, W1C): bits 2:0 WP0..WP2 (halted by that watchpoint),
-bit 3 REQ (halted by DBGRQ; it stays set while DBGRQ is 1), bits 10:8 MON0..MON2
-(monitor events). Bits of watchpoints at or above NUM_WP read 0.
+0x02 halt cause (reset 0, W1C):
 
-0x03 hit capture control (reset 0): bits 4:0 bus control C of the captured cycle,
-bits 10:8 its EXTERN pins, bits 18:16 the watchpoints that hit, bit 31 VALID.
+====== ======= ==================================================================
+bits   name    set by
+====== ======= ==================================================================
+2:0    WP2:0   a fire of that watchpoint with a halt action (see `Actions`_)
+3      REQ     DBGRQ; it stays set while DBGRQ is 1
+4      EXT     ``ext_halt_i`` sampled high; stays set while it is sampled high
+10:8   MON2:0  a fire of that watchpoint with a monitor-event action
+====== ======= ==================================================================
+
+Bits of watchpoints at or above NUM_WP read 0.
+
+0x03 hit capture control (reset 0):
+
+====== ======= ==================================================================
+bits   name    meaning
+====== ======= ==================================================================
+4:0    C       bus control of the captured cycle
+10:8   EXTERN  its EXTERN pins
+18:16  WP      the watchpoints that fired with a halt or monitor-event action on
+               the capturing edge (trigger-only fires are not recorded)
+19     EXT     the capturing edge set EXT from a sampled ``ext_halt_i`` (see
+               `Hit capture`_)
+31     VALID   the capture holds an event
+====== ======= ==================================================================
 
 0x04 mailbox control (reset 0): bit 0 H2C_FULL (a host word waits for the chip),
 bit 1 C2H_FULL (a chip word waits for the host), bit 2 H2C_OVERFLOW (sticky, W1C:
@@ -377,7 +425,24 @@ C2H_FULL, or returns 0 with C2H_EMPTY_READ if C2H_FULL is clear.
 
 0x06, 0x07 hit capture address and data (reset 0), zero-extended.
 
-0x1F identification: bits 7:0 version 0x01, bits 11:8 NUM_WP.
+0x0F AUX_ADDR (reset 0): bits 7:0 INDEX, the auxiliary register addressed by
+AUX_DATA; bit 31 AUTOINC, INDEX steps by one (mod 256) after each AUX_DATA access,
+read or write. Other bits read 0. See `Auxiliary register port`_.
+
+0x17 AUX_DATA: a read returns ``aux_rdata_i`` as it stands on the access edge; a
+write sends the data on ``aux_wdata_o``. Nothing is stored in the block.
+
+0x1F identification:
+
+====== ========== =================================================================
+bits   name       value
+====== ========== =================================================================
+7:0    VERSION    0x02
+11:8   NUM_WP     the NUM_WP parameter
+16     EXT_BSCAN  the EXT_BSCAN parameter: 1 when the external boundary-scan port is
+                  present
+others            0
+====== ========== =================================================================
 
 Watchpoint registers, at 0x08 + 8n + index (all reset 0):
 
@@ -388,12 +453,38 @@ index register             bits
 1     address mask         ADDR_W - 1 : 0 (1 = ignore the bit)
 2     data value           DATA_W - 1 : 0
 3     data mask            DATA_W - 1 : 0 (1 = ignore the bit)
-4     control value        8 ENABLE, 7 RANGE (reads 0), 6 CHAIN (reads 0), 5 EXTERN,
-                           4 nTRANS, 3 nOPC, 2:1 MAS, 0 nRW
-5     control mask         7 RANGE (reads 0), 6 CHAIN (reads 0), 5 EXTERN, 4 nTRANS,
-                           3 nOPC, 2:1 MAS, 0 nRW (1 = ignore the bit)
-6, 7  reserved             read 0
+4     control value        see below
+5     control mask         7 RANGE, 6 CHAIN, 5 EXTERN, 4 nTRANS, 3 nOPC, 2:1 MAS,
+                           0 nRW (1 = ignore the bit); bits 31:8 read 0
+6     PASS                 15:0 matches still to pass before the watchpoint fires;
+                           a write loads it, a read returns what remains; bits 31:16
+                           read 0
+7     (global)             0x0F AUX_ADDR, 0x17 AUX_DATA, 0x1F identification; never
+                           a watchpoint register
 ===== ==================== ========================================================
+
+Control value (index 4), bits 31:13 read 0:
+
+====== ========== ===============================================================
+bits   name       meaning
+====== ========== ===============================================================
+0      nRW        compared with C[0]
+2:1    MAS        compared with C[2:1]
+3      nOPC       compared with C[3]
+4      nTRANS     compared with C[4]
+5      EXTERN     compared with ``bus_extern_i[n]``
+6      CHAIN      compared with the CHAIN input: the chain latch of watchpoint n+1
+7      RANGE      compared with the RANGE input: the match of watchpoint n+1 on the
+                  same cycle
+8      ENABLE     the watchpoint can match
+10:9   ADDR_MODE  address compare, see `Address modes`_
+12:11  ACTION     what a fire does, see `Actions`_
+====== ========== ===============================================================
+
+At reset every field is 0: ADDR_MODE 00 and ACTION 00 are the 1.0 behaviour.
+RANGE and CHAIN obey value/mask like every other compared bit, so a setup that
+means to ignore its neighbour sets control mask bits 7:6 to 1 (RANGE and CHAIN
+value 0 with mask 0 match only while the neighbour's match and latch are 0).
 
 Watchpoint rule
 ===============
@@ -401,20 +492,129 @@ Watchpoint rule
 A bit matches when it equals the value bit or its mask bit is 1. "JTAG Debugging
 Principles", section 2.6, prints the operator as XOR, but its own recipe (address
 mask 0 to hit one address, data mask all ones to ignore data) needs this equality
-reading. Watchpoint n hits the cycle sampled at edge N when all of these hold
-after edge N:
+reading.
 
-* control value ENABLE = 1, and debug control DISABLE = 0;
-* the sampled ``bus_valid`` is 1;
-* every bit of A matches address value/mask, every bit of D matches data
-  value/mask, and every bit of ``{EXTERN pin n, C[4:0]}`` matches control value
-  and mask bits 5:0.
+Match
+-----
 
-RANGE and CHAIN are not in this release: they read 0 and never affect a hit.
+Watchpoint n matches the cycle sampled at edge N when all of these hold, every
+register as it stands after edge N:
 
-Example, stop on a write to one bank address with nOPC = 1: address value = the
-address, address mask = 0, data mask = 0xFFFFFFFF, control value = 0x109
-(ENABLE, nOPC, nRW), control mask = 0x36 (ignore EXTERN, nTRANS and MAS).
+::
+
+   match_n = ENABLE_n & !DISABLE & bus_valid
+           & address term (ADDR_MODE_n)
+           & every bit of D matches data value/mask
+           & every bit of {RANGE_in, CHAIN_in, EXTERN pin n, C[4:0]}
+             matches control value/mask bits 7:0
+
+   RANGE_in(n) = match_(n+1) of the same cycle      (0 for n = NUM_WP-1)
+   CHAIN_in(n) = chain latch of watchpoint n+1      (0 for n = NUM_WP-1)
+
+A disabled neighbour's match is 0, so a range partner must be enabled. A partner
+that should only qualify its neighbour and not act itself uses ACTION = 10
+(trigger only). RANGE sees the partner's match, not its fire: the partner's pass
+counter and the halted state do not enter it.
+
+Address modes
+-------------
+
+With M the address mask, V the address value and A the sampled address, all
+ADDR_W bits wide and compared unsigned; masked bits are cleared on both sides:
+
+========== ===================================== ====================================
+ADDR_MODE  address term                          use
+========== ===================================== ====================================
+00         every bit of A matches V/M            one address or an aligned block (1.0)
+01         (A & ~M) >= (V & ~M)                  lower bound of a range
+10         (A & ~M) <  (V & ~M)                  upper bound (exclusive) of a range
+11         (A & ~M) != (V & ~M)                  any address but one (or one block)
+========== ===================================== ====================================
+
+Mode 11 is the complement of mode 00, and mode 10 the complement of mode 01.
+With M all ones, mode 01 always holds and modes 10 and 11 never do.
+
+Pass counter and fire
+---------------------
+
+A *counted match* is ``match_n`` while not halted (``break_o`` = 0 before the
+edge). Each watchpoint has a 16-bit count (the PASS register) and a flop
+ZERO_n = (count = 0), loaded on the same edges as the count; the fire decision
+sees only ZERO_n, never the counter's arithmetic::
+
+   fire_n = match_n & !halted & ZERO_n
+
+On the edge that ends the compare (N+1):
+
+========================================= ==========================================
+event at N+1                              count and ZERO after N+1
+========================================= ==========================================
+write of PASS lands                       the written bits 15:0; ZERO = (written = 0)
+counted match, ZERO = 0, no write         count - 1; ZERO = (count = 1)
+counted match, ZERO = 1, no write         unchanged (0): it fires, and every later
+                                          counted match fires too
+otherwise                                 unchanged
+========================================= ==========================================
+
+So the action happens on the (PASS+1)th counted match, and the count never wraps.
+A write landing on the same edge as a decrement wins. A PASS write landing at edge
+N is seen by the compare of the cycle sampled at N (count and ZERO change
+together, so it sees wholly old or wholly new PASS state). PASS = 0 (the reset
+value) fires on the first match, as in 1.0.
+
+Chain latch
+-----------
+
+Watchpoint m (m >= 1) has a chain latch; it is CHAIN_in of watchpoint m-1.
+Watchpoint 0 has none. The latch changes on an edge by this priority:
+
+======== ============================================================ ===========
+priority event on the edge                                             latch after
+======== ============================================================ ===========
+1        a write of watchpoint m's control value lands, or a halt     0
+         starts (``halted`` rises on this edge, from any cause)
+2        fire_m                                                       1
+3        fire of watchpoint m-1 (the dependent: a one-shot sequence)  0
+--       otherwise                                                    held
+======== ============================================================ ===========
+
+System reset clears it. Because a halt start wins over the set, a first step that
+halts leaves the latch clear; the first step of a sequence uses ACTION 01 or 10.
+
+Actions
+-------
+
+====== ================================================================================
+ACTION a fire of watchpoint n does
+====== ================================================================================
+00     halt: sets WPn, ``break_o`` (as 1.0); a monitor event instead when MON_EN = 1
+01     monitor event: sets MONn (``freeze_o``, ``monitor_irq_o``), no halt, whatever
+       MON_EN
+10     trigger only: no cause bit, no halt, no freeze, no capture
+11     halt: sets WPn whatever MON_EN
+====== ================================================================================
+
+Every fire, any action, pulses ``trig_o[n]`` at N+1, sets the chain latch of
+watchpoint n (if n >= 1) and clears the latch of watchpoint n+1, under the
+priorities above. Fires are ignored while halted, as hits are in 1.0, so nothing
+of the above happens then (and the pass count does not move).
+
+Examples
+--------
+
+Stop on a write to one bank address with nOPC = 1: address value = the address,
+address mask = 0, data mask = 0xFFFFFFFF, control value = 0x109 (ENABLE, nOPC,
+nRW), control mask = 0xF6 (ignore RANGE, CHAIN, EXTERN, nTRANS and MAS).
+
+Address range lo <= A < hi, halting on watchpoint 0 (address masks 0, data masks
+0xFFFFFFFF): watchpoint 1 address value hi, ADDR_MODE 10, ACTION 10, control value 0x1500, control mask 0xFF (it ignores
+its own control bits); watchpoint 0 address value lo, ADDR_MODE 01, control value
+0x380 (ENABLE, RANGE, mode 01), control mask 0x7F. RANGE value 0 with mask 0
+instead excludes the partner's addresses.
+
+"B only after A", once: watchpoint 1 watches A with ACTION 10; watchpoint 0
+watches B with CHAIN value 1, control mask 0xBF (only CHAIN compared). The fire of watchpoint 0 clears
+watchpoint 1's latch, so the next B needs a new A.
 
 System pipeline and break latency
 =================================
@@ -422,15 +622,18 @@ System pipeline and break latency
 ::
 
    edge N                                 edge N+1
-     | bus_sample: valid, A, D, C, EXTERN   | halt_ctrl: cause, break_o, freeze_o,
-     | registered (stage s1)                | dbgack_o, intdis_o, monitor_irq_o;
-     |                                      | dbg_regs: hit capture
-     +-> wp_unit compare x NUM_WP -> hit --+
+     | bus_sample: valid, A, D, C, EXTERN,  | halt_ctrl: cause, break_o, freeze_o,
+     | ext_halt registered (stage s1)       | dbgack_o, intdis_o, monitor_irq_o,
+     |                                      | trig_o; wp_unit: PASS count, ZERO,
+     |                                      | chain latch; dbg_regs: hit capture
+     +-> wp_unit compare x NUM_WP -> match -> (RANGE into n-1) -> fire --+
 
 The cycle on the bus before edge N is sampled at N; the watchpoints compare it
 against their registers as they stand after N; ``break_o`` rises at N+1. One
 compare stage, no pipelining of the hit path: break latency is exactly 1 clock
-after the sampling edge.
+after the sampling edge, through RANGE, CHAIN, the magnitude compares and the pass
+counter alike. RANGE ripples combinationally from watchpoint NUM_WP-1 down to
+watchpoint 0 inside that one clock; CHAIN and ZERO are flops.
 
 Writes that land at edge N are seen by the compare of the cycle sampled at N; a
 write landing at N+1 is not. Every register's bits change on one edge, so a
@@ -440,17 +643,26 @@ of one watchpoint without a mixed compare, clear ENABLE (or set DISABLE) first.
 Halt protocol
 =============
 
-``halted`` = any of cause WPn or REQ is set. All outputs below are flops loaded
-from next-state values, so they change on the same edge as the cause bits.
+``halted`` = any of cause WPn, REQ or EXT is set. All outputs below are flops
+loaded from next-state values, so they change on the same edge as the cause bits.
 
-* **Hit, halt mode** (MON_EN = 0, not halted): cause WPn is set for every
-  watchpoint that hit; ``break_o`` and ``freeze_o`` rise at N+1.
-* **Hit, monitor mode** (MON_EN = 1, not halted): MONn is set for every
-  watchpoint that hit; ``freeze_o`` and ``monitor_irq_o`` rise at N+1; no halt.
-  Clearing the MON bits releases ``freeze_o`` and ``monitor_irq_o``.
-* **While halted** every hit is ignored: the sequencer is stalled and its bus
-  holds no new cycle. A hit in the cycle after a halting one is therefore not
-  recorded.
+* **Fire, halt action** (ACTION 11, or ACTION 00 with MON_EN = 0): cause WPn is
+  set for every such watchpoint that fired; ``break_o`` and ``freeze_o`` rise at
+  N+1.
+* **Fire, monitor-event action** (ACTION 01, or ACTION 00 with MON_EN = 1): MONn
+  is set; ``freeze_o`` and ``monitor_irq_o`` rise at N+1; no halt. Clearing the
+  MON bits releases ``freeze_o`` and ``monitor_irq_o``.
+* **Fire, trigger only** (ACTION 10): only ``trig_o[n]``, the pass counter and
+  the chain latches.
+* **While halted** every match is ignored: the sequencer is stalled and its bus
+  holds no new cycle. A match in the cycle after a halting one is therefore not
+  counted, fires nothing and pulses no ``trig_o``.
+* **External halt**: ``ext_halt_i`` is registered by the bus sample stage at edge
+  N with the bus; at N+1 cause EXT is set and the block halts exactly as for a
+  watchpoint halt (``break_o``, ``freeze_o``). EXT is set also while already
+  halted (no new halt start then), is not blocked by DISABLE or MON_EN, and a W1C
+  clear of EXT while ``ext_halt_i`` is still sampled high loses to the event, so
+  the block stays halted. The source owns its own arming.
 * **Debug request**: REQ is set on the same edge as the control write that sets
   DBGRQ lands (in either mode), so DBGACK follows DBGRQ within the crossing
   budget. REQ stays set while DBGRQ is 1.
@@ -459,10 +671,53 @@ from next-state values, so they change on the same edge as the cause bits.
 * ``dbgack_o`` = halted OR DBGACK; ``intdis_o`` = INTDIS OR halted;
   ``freeze_o`` = halted OR any MON bit; ``monitor_irq_o`` = any MON bit;
   ``break_o`` = halted.
-* **Hit capture**: the first event (a hit recorded as WPn or MONn) that finds
-  capture VALID = 0 loads the sampled A, D, C, EXTERN pins and the hitting
-  watchpoints, and sets VALID. The capture is held until every cause and MON bit
-  is clear; VALID then clears on that edge. A DBGRQ halt captures nothing.
+* A halt starts on the edge where ``halted`` rises (from any cause); that edge
+  clears every chain latch.
+
+Hit capture
+-----------
+
+A capture event on edge N+1 is a fire recorded as WPn or MONn, or an EXT set from
+``ext_halt_i`` sampled at N while not halted (an EXT that starts a halt or meets a
+monitor event; EXT sampled while already halted records nothing). The first
+capture event that finds VALID = 0 loads the sampled A, D, C and EXTERN pins of
+the cycle sampled at N (whatever its ``bus_valid``: they are the pins' values at
+N), the WP field (fires with a halt or monitor-event action on that edge), the EXT
+bit, and sets VALID. The capture is held until every cause and MON bit is clear;
+VALID then clears on that edge. A DBGRQ halt and a trigger-only fire capture
+nothing.
+
+Auxiliary register port
+=======================
+
+Companion blocks reach registers of their own through AUX_ADDR (0x0F) and
+AUX_DATA (0x17), without growing the 5-bit map. An access to AUX_DATA is one
+``clk_i`` cycle on the port, the cycle in which the register file performs the
+access (the arbitrated access of `Host arbitration`_)::
+
+   clk_i        _/~~\__/~~\__/~~\__
+   access         | AUX_DATA |           (ha_acc_valid, address 0x17)
+   aux_valid_o  __/~~~~~~~~~~\______
+   aux_write_o  ==X  write   X======
+   aux_addr_o   ==X  INDEX   X INDEX+1  (with AUTOINC)
+   aux_wdata_o  ==X  data    X======
+   aux_rdata_i  ==X  sampled X           (read: into the JTAG or SPI response)
+                           ^ access edge
+
+* ``aux_valid_o``, ``aux_write_o`` and ``aux_wdata_o`` are decodes of the
+  arbitrated access (which comes from the JTAG channel's and the SPI port's flops
+  through the arbiter): valid = access & address = AUX_DATA. They are not flops;
+  the SDC budget of `Top-level ports`_ covers them. ``aux_wdata_o`` and
+  ``aux_write_o`` follow the access bus and are meaningful only with valid.
+* ``aux_addr_o`` is the INDEX flop of AUX_ADDR.
+* ``aux_rdata_i`` is sampled on the access edge as the read data (zero wait
+  states), so a companion answers from flops and may pop on the access edge
+  (it sees valid and not write at that edge). It is ignored on a write.
+* With AUTOINC = 1, INDEX steps by one, modulo 256, on the access edge, after the
+  access used the old INDEX.
+* One host access is one ``aux_valid_o`` cycle: JTAG and SPI stay one access per
+  scan or frame, and the 4-clock landing budget stands (an AUX_DATA write reaches
+  the port within it).
 
 Crossings
 =========
@@ -587,6 +842,22 @@ TRST_n low mid-shift                                         Test-Logic-Reset; f
 rst_ni low in operation                                      system side and both channel halves reset; a
                                                              request in flight is dropped, never repeated
 CS_n high shorter than 6 system clocks                       the next frame may be dropped (SPI_FRAME)
+control value bits 31:13, control mask bits 31:8, PASS bits  ignored; read 0
+31:16, AUX_ADDR bits 30:8
+RANGE or CHAIN value 1, mask 0 on watchpoint NUM_WP-1        never matches (its RANGE and CHAIN inputs are 0)
+RANGE value 1, mask 0 with watchpoint n+1 disabled           never matches (a disabled match is 0)
+ADDR_MODE 01, 10 or 11 with address mask all ones            01 always holds the address term; 10, 11 never
+PASS write while counting, or on the edge of a decrement     the written count is loaded; the decrement is lost
+counted match with PASS already 0                            fires; the count stays 0 (never wraps)
+match while halted                                           ignored: no fire, no count, no ``trig_o``, no
+                                                             chain-latch change
+``ext_halt_i`` while halted                                  EXT set; no new halt start; no capture
+``ext_halt_i`` held high                                     EXT stays set (its clear loses); halted until
+                                                             it falls and EXT is cleared
+AUX_DATA access with nothing on the port (``aux_rdata_i``    read returns ``aux_rdata_i`` as driven (0 when
+tied 0)                                                      tied 0); a write only pulses the port
+AUX_DATA access with AUTOINC and INDEX 0xFF                  INDEX wraps to 0x00
+write of 0x17 or read of 0x0F, 0x17 with NUM_WP < 2          AUX_ADDR and AUX_DATA as always: global registers
 ============================================================ =============================================
 
 Units and their interfaces
@@ -595,7 +866,7 @@ Units and their interfaces
 Module names carry the prefix ``iw_``; signal names carry the unit's prefix
 (``tf_`` tap_fsm, ``tr_`` tap_regs, ``jc_`` channel, ``js_`` jchan_sys, ``ss_``
 spi_shift, ``sp_`` spi_port, ``ha_`` host_arb, ``dr_`` dbg_regs, ``wp_`` wp_unit,
-``bs_`` bus_sample, ``hc_`` halt_ctrl, ``mb_`` mailbox). Suffix ``_q`` marks a
+``bs_`` bus_sample, ``hc_`` halt_ctrl, ``mb_`` mailbox; ``aux_`` for the auxiliary port pins). Suffix ``_q`` marks a
 flop, ``_d`` its next value, ``_s1`` the bus sample stage. Every unit includes
 ``imp_watch_defs.vh`` and resets with an active-low asynchronous reset.
 
@@ -674,46 +945,63 @@ iw_host_arb
    ``ha_spi_refuse_o`` (also the SPI_BUSY event). Combinational grant, one flop
    of overlap memory.
 
-iw_dbg_regs #(NUM_WP, ADDR_W, DATA_W, CTRL_W)
+iw_dbg_regs #(NUM_WP, ADDR_W, DATA_W, CTRL_W, EXT_BSCAN)
    in: ``clk_i``, ``rst_ni``, the ``ha_acc_*`` access; events ``js_len_err_i``,
    ``js_overrun_i``, ``sp_frame_err_i``, ``ha_spi_refuse_i``; halt state
-   ``hc_wp_cause_i[NUM_WP-1:0]``, ``hc_req_cause_i``,
+   ``hc_wp_cause_i[NUM_WP-1:0]``, ``hc_req_cause_i``, ``hc_ext_cause_i``,
    ``hc_mon_event_i[NUM_WP-1:0]``, ``hc_halted_i``, ``hc_dbgack_i``,
-   ``hc_intdis_i``, ``hc_capture_i`` (an event is recorded on this edge),
+   ``hc_intdis_i``, ``hc_capture_i`` (a capture event on this edge),
    ``hc_release_i`` (no cause or MON bit after this edge),
-   ``hc_hit_i[NUM_WP-1:0]`` (the recorded hits); sampled bus ``bs_addr_s1_i``,
-   ``bs_data_s1_i``, ``bs_ctrl_s1_i``, ``bs_extern_s1_i``; watchpoint read data
+   ``hc_hit_i[NUM_WP-1:0]`` (fires recorded as WPn or MONn), ``hc_ext_hit_i``
+   (EXT capture event); sampled bus ``bs_addr_s1_i``, ``bs_data_s1_i``,
+   ``bs_ctrl_s1_i``, ``bs_extern_s1_i``; watchpoint read data
    ``wp_rdata_i[NUM_WP*32-1:0]``; mailbox state ``mb_h2c_full_i``,
    ``mb_c2h_full_i``, ``mb_h2c_overflow_i``, ``mb_c2h_empty_read_i``,
-   ``mb_c2h_data_i[31:0]``. out: ``dr_rdata_o[31:0]`` (combinational read of
-   the addressed register), ``dr_ctrl_q_o[5:0]``, ``dr_ctrl_d_o[5:0]``,
-   ``dr_wp_cause_clr_o[NUM_WP-1:0]``, ``dr_req_cause_clr_o``,
-   ``dr_mon_clr_o[NUM_WP-1:0]`` (W1C strobes), ``dr_wp_wr_en_o[NUM_WP-1:0]``,
+   ``mb_c2h_data_i[31:0]``; ``aux_rdata_i[31:0]``. out: ``dr_rdata_o[31:0]``
+   (combinational read of the addressed register), ``dr_ctrl_q_o[5:0]``,
+   ``dr_ctrl_d_o[5:0]``, ``dr_wp_cause_clr_o[NUM_WP-1:0]``,
+   ``dr_req_cause_clr_o``, ``dr_ext_cause_clr_o``, ``dr_mon_clr_o[NUM_WP-1:0]``
+   (W1C strobes), ``dr_wp_wr_en_o[NUM_WP-1:0]`` (indices 0 to 6),
    ``dr_wp_sel_o[2:0]``, ``dr_wp_wdata_o[31:0]``, ``dr_mb_push_o``,
    ``dr_mb_pop_o``, ``dr_mb_wdata_o[31:0]``, ``dr_mb_flag_clr_o[1:0]`` (bit 0
-   H2C_OVERFLOW, bit 1 C2H_EMPTY_READ).
+   H2C_OVERFLOW, bit 1 C2H_EMPTY_READ); ``dr_aux_valid_o``, ``dr_aux_write_o``,
+   ``dr_aux_wdata_o[31:0]`` (decodes of the access), ``dr_aux_addr_o[7:0]``
+   (the INDEX flop). Holds AUX_ADDR; EXT_BSCAN only sets identification bit 16.
 
 iw_wp_unit #(ADDR_W, DATA_W, CTRL_W)
    in: ``clk_i``, ``rst_ni``, ``dr_wp_wr_en_i``, ``dr_wp_sel_i[2:0]``,
    ``dr_wp_wdata_i[31:0]``, ``dr_disable_i``, ``bs_valid_s1_i``,
    ``bs_addr_s1_i``, ``bs_data_s1_i``, ``bs_ctrl_s1_i``, ``bs_extern_s1_i``
-   (this watchpoint's pin). out: ``wp_rdata_o[31:0]`` (register ``dr_wp_sel_i``,
-   zero-extended), ``wp_hit_s1_o`` (combinational).
+   (this watchpoint's pin), ``hc_halted_i`` (the halted flop), ``hc_halt_start_i``
+   (halted rises on this edge), ``wp_range_i`` (match of watchpoint n+1, 0 for
+   the highest), ``wp_chain_i`` (chain latch of watchpoint n+1, 0 for the
+   highest), ``wp_dep_fire_i`` (fire of watchpoint n-1, 0 for watchpoint 0).
+   out: ``wp_rdata_o[31:0]`` (register ``dr_wp_sel_i``, zero-extended),
+   ``wp_hit_s1_o`` (match_n, combinational), ``wp_fire_s1_o`` (fire_n,
+   combinational), ``wp_chain_o`` (the chain latch, flop; left unconnected on
+   watchpoint 0, where synthesis removes it), ``wp_action_o[1:0]`` (the ACTION
+   flops). Holds the value/mask registers, ADDR_MODE, ACTION, the PASS count and
+   its ZERO flop.
 
 iw_bus_sample #(NUM_WP, ADDR_W, DATA_W, CTRL_W)
    in: ``clk_i``, ``rst_ni``, ``bus_valid_i``, ``bus_addr_i``, ``bus_data_i``,
-   ``bus_ctrl_i``, ``bus_extern_i``. out: ``bs_valid_s1_o`` (reset 0),
-   ``bs_addr_s1_o``, ``bs_data_s1_o``, ``bs_ctrl_s1_o``, ``bs_extern_s1_o``
-   (data flops, no reset: they matter only with valid).
+   ``bus_ctrl_i``, ``bus_extern_i``, ``ext_halt_i``. out: ``bs_valid_s1_o`` and
+   ``bs_ext_halt_s1_o`` (reset 0), ``bs_addr_s1_o``, ``bs_data_s1_o``,
+   ``bs_ctrl_s1_o``, ``bs_extern_s1_o`` (data flops, no reset: they matter only
+   with valid or a capture, and are loaded on every edge).
 
 iw_halt_ctrl #(NUM_WP)
-   in: ``clk_i``, ``rst_ni``, ``wp_hit_s1_i[NUM_WP-1:0]``, ``dr_ctrl_q_i[5:0]``
-   (MON_EN), ``dr_ctrl_d_i[5:0]`` (DBGRQ, DBGACK, INTDIS as after this edge),
-   ``dr_wp_cause_clr_i``, ``dr_req_cause_clr_i``, ``dr_mon_clr_i``. out:
+   in: ``clk_i``, ``rst_ni``, ``wp_fire_s1_i[NUM_WP-1:0]``,
+   ``wp_action_i[2*NUM_WP-1:0]`` (ACTION of watchpoint n at bits 2n+1:2n),
+   ``bs_ext_halt_s1_i``, ``dr_ctrl_q_i[5:0]`` (MON_EN), ``dr_ctrl_d_i[5:0]``
+   (DBGRQ, DBGACK, INTDIS as after this edge), ``dr_wp_cause_clr_i``,
+   ``dr_req_cause_clr_i``, ``dr_ext_cause_clr_i``, ``dr_mon_clr_i``. out:
    ``break_o``, ``freeze_o``, ``dbgack_o``, ``intdis_o``, ``monitor_irq_o``,
-   ``hc_wp_cause_o``, ``hc_req_cause_o``, ``hc_mon_event_o``, ``hc_halted_o``
-   (all flops), ``hc_capture_o``, ``hc_release_o``, ``hc_hit_o``
-   (combinational, for the capture).
+   ``trig_o[NUM_WP-1:0]``, ``hc_wp_cause_o``, ``hc_req_cause_o``,
+   ``hc_ext_cause_o``, ``hc_mon_event_o``, ``hc_halted_o`` (all flops),
+   ``hc_halt_start_o``, ``hc_capture_o``, ``hc_release_o``, ``hc_hit_o``,
+   ``hc_ext_hit_o`` (combinational, about this edge). Fires are gated by
+   not-halted again here, so that the unit keeps the protocol on its own.
 
 iw_mailbox
    in: ``clk_i``, ``rst_ni``, ``dr_mb_push_i``, ``dr_mb_pop_i``,
@@ -762,4 +1050,31 @@ capture_held                   a second event while the capture is held
 mbox_{overflow,empty_read}     each mailbox flag
 rst_mid_traffic                rst_ni asserted with JTAG and SPI requests in flight
 clock_ratio_{10,1,0.25}        system clock 10x, 1x and 0.25x TCK
+addr_mode_{eq,ge,lt,ne}        a fire in each address mode, and a miss on each side of the bound
+addr_mode_masked               a magnitude compare whose result depends on clearing masked bits
+range_pair                     a true range lo <= A < hi from two watchpoints, hits inside and
+                               misses on both edges
+range_exclude                  RANGE value 0, mask 0: a fire only outside the partner's match
+range_partner_disabled         RANGE value 1 with watchpoint n+1 disabled never fires
+chain_sequence                 "B only after A": B before A does not fire, B after A fires once
+chain_clear_{ctrl,halt,dep}    the latch cleared by a control write, a halt start and the
+                               dependent's fire
+chain_same_edge                a set meeting a control write or halt start (clear wins), and a set
+                               meeting the dependent's fire (set wins)
+chain_three                    a three-step sequence over watchpoints 2, 1, 0 at NUM_WP 3
+pass_count_{0,1,many}          fire on the first, second and (PASS+1)th counted match
+pass_write_same_edge           a PASS write landing on the edge of a decrement (write wins) and on
+                               the edge that samples a matching cycle
+pass_readback                  PASS read while counting shows what remains
+pass_halted                    matches while halted do not count
+action_{00,01,10,11}           a fire of each action, with MON_EN 0 and 1
+trig_pulse                     ``trig_o[n]`` one clock at N+1 for each fire, every action
+ext_halt                       an ``ext_halt_i`` halt with break_o at N+1 and EXT in the capture
+ext_while_halted               EXT set while halted by a watchpoint and by REQ
+ext_clear_loses                an EXT clear while ``ext_halt_i`` is still high
+ext_with_disable_mon           ``ext_halt_i`` halts with DISABLE = 1 and with MON_EN = 1
+aux_{read,write}               AUX_DATA reads and writes from JTAG and SPI, data at the port
+aux_autoinc_wrap               AUTOINC across INDEX 0xFF to 0x00
+aux_pop_on_edge                a companion model that pops on the access edge, words in order
+ident_v2                       identification reads version 0x02, NUM_WP and EXT_BSCAN
 ============================== ==================================================================
