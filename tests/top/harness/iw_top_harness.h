@@ -6,6 +6,10 @@
 // SPI responses are compared against the model and the specification's layouts. SPI
 // frames are refused or executed by the JTAG access-window rule, and a system reset
 // drops what is in flight, as the specification's crossing and reset rules say.
+// trig_o and aux_addr_o are compared on every clock; the auxiliary port's strobes are
+// compared with the decode of the access before each edge, and a stand-in companion
+// (iw::AuxCompanion, the same as the model's) answers on aux_rdata_i from its flops and
+// pops on the access edge.
 #pragma once
 
 #include <verilated.h>
@@ -223,6 +227,10 @@ class Harness {
     if (wp_halts_)
       std::printf("MEASURE wp_halts=%llu break_latency_worst=%d\n", (unsigned long long)wp_halts_,
                   break_latency_worst_);
+    if (trig_pulses[0] || trig_pulses[1] || trig_pulses[2])
+      std::printf("MEASURE trig_pulses=%llu/%llu/%llu\n", (unsigned long long)trig_pulses[0],
+                  (unsigned long long)trig_pulses[1], (unsigned long long)trig_pulses[2]);
+    if (aux_accesses_) std::printf("MEASURE aux_accesses=%llu\n", (unsigned long long)aux_accesses_);
     if (spi_frames_ > 1)
       std::printf("MEASURE spi_frames=%llu csh_min_clocks=%d csh_at_min=%llu\n",
                   (unsigned long long)spi_frames_, csh_min_clocks_,
@@ -265,6 +273,11 @@ class Harness {
   // The default sequencer stalls while break_o is high, and the harness fails a bus
   // cycle driven then; a test that shows the bus to a halted design sets this.
   bool bus_may_run_while_halted = false;
+  // trig_o pulses seen per watchpoint, and auxiliary port accesses seen on the pins.
+  uint64_t trig_pulses[3] = {};
+  uint64_t aux_accesses_ = 0;
+  // The stand-in companion on the auxiliary port pins.
+  iw::AuxCompanion aux_pins_;
 
   // System reset bookkeeping, for tests that assert rst_ni mid-traffic.
   struct ResetRecord {
@@ -343,7 +356,8 @@ class Harness {
     top_->spi_mosi_i = 0;
     apply_sys_pins();
     top_->eval();
-    model = iw::Model(iw::ModelConfig{(int)top_->obs_num_wp_o, 32, 32});
+    model = iw::Model(iw::ModelConfig{(int)top_->obs_num_wp_o, 32, 32, (bool)top_->obs_ext_bscan_o});
+    aux_pins_.clear();
     set_rst(false);
     jtag.force_trst(false);
     apply_async_pins();
@@ -421,6 +435,9 @@ class Harness {
     top_->mbox_h2c_ready_i = chip.h2c_ready;
     top_->mbox_c2h_valid_i = chip.c2h_valid;
     top_->mbox_c2h_data_i = chip.c2h_data;
+    top_->ext_halt_i = bus.ext_halt;
+    // The companion answers from its flops through a mux on aux_addr_o (a flop).
+    top_->aux_rdata_i = aux_pins_.rdata(top_->aux_addr_o);
   }
   void apply_async_pins() {
     bool change = top_->rst_ni != rst_n_ || top_->trst_ni != jtag.trst_n() ||
@@ -510,6 +527,9 @@ class Harness {
                        (bool)top_->obs_spi_frame_o, (bool)top_->obs_spi_busy_o};
     iw::BusPins pins = bus;
     iw::ChipPins chip_pins = chip;
+    const bool aux_valid = top_->aux_valid_o, aux_write = top_->aux_write_o;
+    const uint32_t aux_index = top_->aux_addr_o, aux_wdata = top_->aux_wdata_o;
+    if (!in_reset() && reset_edges_ >= 2) check_aux_strobe(acc, aux_valid, aux_write, aux_index, aux_wdata);
     if (trace_ && (acc.valid || ev.jtag_len || ev.jtag_overrun || ev.spi_frame || ev.spi_busy))
       std::printf("TRACE %llu clk access %d %d 0x%02X 0x%08X events %d%d%d%d\n",
                   (unsigned long long)sched.now(), acc.valid, acc.write, acc.addr, acc.wdata,
@@ -517,6 +537,11 @@ class Harness {
     top_->clk_i = 1;
     top_->eval();
     ++cyc_;
+    // The companion sees the access on this edge (it pops a stream read here).
+    if (aux_valid && rst_n_) {
+      aux_pins_.access(aux_write, aux_index, aux_wdata);
+      ++aux_accesses_;
+    }
     ++clk_rises_;
     if (hs_phase_ == kHsReqLow && ++hs_count_ >= 5) {
       hs_phase_ = kHsAckLow;
@@ -592,7 +617,7 @@ class Harness {
       prev_break_ = brk;
       return;
     }
-    if (brk && !prev_break_ && (model.cause() & 7u)) {
+    if (brk && !prev_break_ && (model.cause() & (7u | (1u << iw::reg::kCauseExtBit)))) {
       ++wp_halts_;
       if (hit_edge_ == 0) {
         chk.fail("break_o rose on a watchpoint cause with no hitting cycle sampled before");
@@ -603,15 +628,40 @@ class Harness {
       }
       hit_edge_ = 0;
     }
-    bool mon = model.peek(iw::reg::kCtrl) & iw::reg::kCtrlMonEn;
-    if (!model.halted() && !mon)
-      for (int n = 0; n < model.config().num_wp; ++n)
-        if (model.hit(n)) hit_edge_ = cyc_;
+    if (model.halt_due()) hit_edge_ = cyc_;
     prev_break_ = brk;
+  }
+
+  // Before an edge: aux_valid_o is the decode of the access at the register file
+  // (address AUX_DATA); write and write data follow it; aux_addr_o is the INDEX flop.
+  void check_aux_strobe(const iw::HostAccess& acc, bool valid, bool write, uint32_t index,
+                        uint32_t wdata) {
+    iw::AuxStrobe want = model.aux_strobe(acc);
+    IW_CHECK(chk, valid == want.valid, "aux_valid_o=%d before the edge, expected %d (access %d addr 0x%02X)",
+             valid, want.valid, acc.valid, acc.addr);
+    if (want.valid) {
+      IW_CHECK(chk, write == want.write, "aux_write_o=%d, expected %d", write, want.write);
+      if (want.write)
+        IW_CHECK(chk, wdata == want.wdata, "aux_wdata_o=0x%08X, expected 0x%08X", wdata, want.wdata);
+    }
+    IW_CHECK(chk, index == want.addr, "aux_addr_o=0x%02X before the edge, model INDEX 0x%02X", index,
+             want.addr);
   }
 
   void compare_outputs() {
     iw::ModelOutputs m = model.outputs();
+    const uint32_t wp_bits = (1u << model.config().num_wp) - 1u;
+    IW_CHECK(chk, (top_->trig_o & wp_bits) == m.trig, "trig_o=0x%X, model 0x%X (cycle %llu)",
+             top_->trig_o & wp_bits, m.trig, (unsigned long long)cyc_);
+    for (int n = 0; n < model.config().num_wp; ++n)
+      if ((top_->trig_o >> n) & 1u) ++trig_pulses[n];
+    IW_CHECK(chk, top_->aux_addr_o == m.aux_addr, "aux_addr_o=0x%02X, model INDEX 0x%02X", top_->aux_addr_o,
+             m.aux_addr);
+    // The two companions (on the pins and in the model) hold the same words.
+    IW_CHECK(chk, aux_pins_.rdata(m.aux_addr) == model.companion().rdata(m.aux_addr),
+             "companion on the pins and the model's disagree at index 0x%02X (a port access the model "
+             "did not make, or the other way round)",
+             m.aux_addr);
     IW_CHECK(chk, top_->break_o == m.brk, "break_o=%d, model %d", top_->break_o, m.brk);
     IW_CHECK(chk, top_->freeze_o == m.freeze, "freeze_o=%d, model %d", top_->freeze_o, m.freeze);
     IW_CHECK(chk, top_->dbgack_o == m.dbgack, "dbgack_o=%d, model %d", top_->dbgack_o, m.dbgack);

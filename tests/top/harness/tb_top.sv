@@ -2,7 +2,8 @@
 // arbitrated register access and the status event pulses at the register file's port,
 // observed by hierarchical reference so that the C++ scoreboard can align its model.
 module tb_top #(
-    parameter integer NUM_WP = 2
+    parameter integer NUM_WP    = 2,
+    parameter integer EXT_BSCAN = 0
 ) (
     input  wire              clk_i,
     input  wire              rst_ni,
@@ -34,6 +35,13 @@ module tb_top #(
     input  wire [      31:0] mbox_c2h_data_i,
     input  wire              mbox_c2h_valid_i,
     output wire              mbox_c2h_ready_o,
+    output wire [NUM_WP-1:0] trig_o,
+    input  wire              ext_halt_i,
+    output wire              aux_valid_o,
+    output wire              aux_write_o,
+    output wire [       7:0] aux_addr_o,
+    output wire [      31:0] aux_wdata_o,
+    input  wire [      31:0] aux_rdata_i,
     // Observation of the register file's access port and event inputs.
     output wire              obs_acc_valid_o,
     output wire              obs_acc_write_o,
@@ -44,11 +52,13 @@ module tb_top #(
     output wire              obs_spi_frame_o,
     output wire              obs_spi_busy_o,
     output wire [       1:0] obs_num_wp_o,
+    output wire              obs_ext_bscan_o,
     output wire [       3:0] obs_tap_state_o
 );
 
   imp_watch #(
-      .NUM_WP(NUM_WP)
+      .NUM_WP   (NUM_WP),
+      .EXT_BSCAN(EXT_BSCAN)
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -79,7 +89,14 @@ module tb_top #(
       .mbox_h2c_ready_i(mbox_h2c_ready_i),
       .mbox_c2h_data_i (mbox_c2h_data_i),
       .mbox_c2h_valid_i(mbox_c2h_valid_i),
-      .mbox_c2h_ready_o(mbox_c2h_ready_o)
+      .mbox_c2h_ready_o(mbox_c2h_ready_o),
+      .trig_o          (trig_o),
+      .ext_halt_i      (ext_halt_i),
+      .aux_valid_o     (aux_valid_o),
+      .aux_write_o     (aux_write_o),
+      .aux_addr_o      (aux_addr_o),
+      .aux_wdata_o     (aux_wdata_o),
+      .aux_rdata_i     (aux_rdata_i)
   );
 
   assign obs_acc_valid_o    = u_dut.u_dbg_regs.ha_acc_valid_i;
@@ -91,6 +108,7 @@ module tb_top #(
   assign obs_spi_frame_o    = u_dut.u_dbg_regs.sp_frame_err_i;
   assign obs_spi_busy_o     = u_dut.u_dbg_regs.ha_spi_refuse_i;
   assign obs_num_wp_o       = 2'(NUM_WP);
+  assign obs_ext_bscan_o    = EXT_BSCAN != 0;
   // For traces only: the TAP state flop, never used for an expected value.
   assign obs_tap_state_o    = u_dut.u_tap_fsm.tf_state_q;
 

@@ -1,6 +1,6 @@
 // Stop on a write to one bank address with nOPC = 1 (the specification's example):
 // watchpoint 0 armed over JTAG with address mask 0, data mask all ones, control value
-// 0x109 and mask 0x36. Random bus cycles biased to hit and to near misses; the halts
+// 0x109 and mask 0xF6. Random bus cycles biased to hit and to near misses; the halts
 // must agree with the model on every clock, break_o must rise exactly one clock after
 // the edge that sampled the hitting cycle, the bus stalls while halted, and each halt
 // is resumed over JTAG (DBGRQ 0, ones to the cause).
@@ -11,7 +11,7 @@ int main(int argc, char** argv) {
   using namespace iw::reg;
   const uint64_t want_cycles = h.args.num("bus_cycles", 10000);
   const uint32_t bank_addr = (uint32_t)h.rng.bits(32);
-  const uint32_t ctrl_value = 0x109, ctrl_mask = 0x36;
+  const uint32_t ctrl_value = 0x109, ctrl_mask = 0xF6;
 
   // The bus idles while the watchpoint is armed and read back.
   h.bus_gen = [](iw::BusPins& b) { b.valid = false; };
@@ -27,7 +27,8 @@ int main(int argc, char** argv) {
   IW_CHECK(h.chk, h.jtag_read(wp(0, kCtrlMask)) == ctrl_mask, "control mask read-back");
 
   // The specification's rule for this set-up, written out: the address equals the bank
-  // address, nRW (C[0]) = 1 and nOPC (C[3]) = 1; data, MAS, nTRANS and EXTERN ignored.
+  // address, nRW (C[0]) = 1 and nOPC (C[3]) = 1; data, MAS, nTRANS, EXTERN,
+  // RANGE and CHAIN ignored.
   auto rule_hit = [&](const iw::BusPins& p) {
     return p.valid && p.addr == bank_addr && (p.ctrl & 0x1) && (p.ctrl & 0x8);
   };
