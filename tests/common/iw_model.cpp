@@ -181,6 +181,7 @@ void Model::reset() {
   status_sticky_ = 0;
   halt_.reset();
   last_edge_ = HaltEdge{};
+  last_matches_ = 0;
   cap_valid_ = cap_ext_ = false;
   cap_ctrl_ = cap_extern_ = cap_hits_ = cap_addr_ = cap_data_ = 0;
   h2c_full_ = false;
@@ -333,6 +334,7 @@ uint32_t Model::step(const HostAccess& access, const BusPins& pins, const ChipPi
   // "Halt protocol".
   const HaltEdge e = halt_.step(hin);
   last_edge_ = e;
+  last_matches_ = match;
 
   // "Hit capture": the first capture event that finds VALID = 0 loads the sampled
   // cycle's pins, the WP field and the EXT bit; VALID clears on the edge after which no

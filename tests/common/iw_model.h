@@ -314,6 +314,8 @@ class Model {
   uint32_t aux_index() const { return aux_addr_ & reg::kAuxIndexBits; }
   const AuxCompanion& companion() const { return companion_; }
   const HaltEdge& last_edge() const { return last_edge_; }
+  // match_n of the compare that the last edge ended (registers as before that edge).
+  uint32_t last_matches() const { return last_matches_; }
 
  private:
   uint32_t width_mask(int width) const;
@@ -329,6 +331,7 @@ class Model {
   uint32_t status_sticky_ = 0;
   HaltCtrlModel halt_;
   HaltEdge last_edge_ = {};
+  uint32_t last_matches_ = 0;
   // Hit capture.
   bool cap_valid_ = false, cap_ext_ = false;
   uint32_t cap_ctrl_ = 0, cap_extern_ = 0, cap_hits_ = 0, cap_addr_ = 0, cap_data_ = 0;

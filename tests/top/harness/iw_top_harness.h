@@ -273,6 +273,8 @@ class Harness {
   // The default sequencer stalls while break_o is high, and the harness fails a bus
   // cycle driven then; a test that shows the bus to a halted design sets this.
   bool bus_may_run_while_halted = false;
+  // The access performed on the last rising edge (valid 0 if none), as the model took it.
+  iw::HostAccess last_acc{false, false, 0, 0};
   // trig_o pulses seen per watchpoint, and auxiliary port accesses seen on the pins.
   uint64_t trig_pulses[3] = {};
   uint64_t aux_accesses_ = 0;
@@ -552,10 +554,12 @@ class Harness {
     if (rst_n_ && release_edges_ < 2) ++release_edges_;
     if (reset_edge) {
       model.reset();
+      last_acc = iw::HostAccess{false, false, 0, 0};
       ++reset_edges_;
       if (reset_edges_ > 2 && (acc.valid || ev.jtag_len || ev.jtag_overrun || ev.spi_frame || ev.spi_busy))
         chk.fail("register access or event at the register file during reset");
     } else {
+      last_acc = acc;
       uint32_t rdata = model.step(acc, pins, chip_pins, ev);
       score_access(acc, rdata);
       score_events(ev);
