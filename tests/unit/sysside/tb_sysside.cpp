@@ -1,7 +1,10 @@
 // System-domain core (host arbiter, register file, bus sample, watchpoints, halt
 // control, mailbox) against the reference model, every clock: halt and mailbox pins,
 // the arbitrated access and every read's data. The JTAG and SPI sides are driven as
-// iw_jchan_sys and iw_spi_port present them. +test= selects the scenario.
+// iw_jchan_sys and iw_spi_port present them. +test= selects the scenario. trig_o and
+// aux_addr_o are compared on every clock, the auxiliary port's strobes with the access
+// decode before every edge; a stand-in companion (iw::AuxCompanion) answers on
+// aux_rdata_i from its flops.
 #include <algorithm>
 #include <deque>
 #include <functional>
@@ -68,6 +71,7 @@ class Bench {
     cfg_.num_wp = dut_->num_wp_o;
     cfg_.addr_w = dut_->addr_w_o;
     cfg_.data_w = dut_->data_w_o;
+    cfg_.ext_bscan = dut_->ext_bscan_o;
     model_ = std::make_unique<iw::Model>(cfg_);
     sched_.add_clock(kClkPeriodPs, rng_.range(1, kClkPeriodPs - 1));
     cycles_ = args_.num("cycles", 20000);
@@ -95,6 +99,7 @@ class Bench {
     else if (test == "monitor") test_monitor();
     else if (test == "capture") test_capture();
     else if (test == "arb") test_arb();
+    else if (test == "land2") test_land2();
     else check_.fail("unknown +test=%s", test.c_str());
     // Let queued traffic finish, then a last full readback against the model.
     drain();
@@ -130,6 +135,8 @@ class Bench {
     dut_->bus_data_i = d_.bus.data;
     dut_->bus_ctrl_i = d_.bus.ctrl & 0x1Fu;
     dut_->bus_extern_i = d_.bus.ext & 7u;
+    dut_->ext_halt_i = d_.bus.ext_halt;
+    dut_->aux_rdata_i = aux_pins_.rdata(dut_->aux_addr_o);
     dut_->mbox_h2c_ready_i = d_.chip.h2c_ready;
     dut_->mbox_c2h_valid_i = d_.chip.c2h_valid;
     dut_->mbox_c2h_data_i = d_.chip.c2h_data;
@@ -149,13 +156,16 @@ class Bench {
     bool ok = dut_->break_o == o.brk && dut_->freeze_o == o.freeze && dut_->dbgack_o == o.dbgack &&
               dut_->intdis_o == o.intdis && dut_->monitor_irq_o == o.monitor_irq &&
               dut_->mbox_h2c_valid_o == o.h2c_valid && dut_->mbox_c2h_ready_o == o.c2h_ready &&
-              (!o.h2c_valid || dut_->mbox_h2c_data_o == o.h2c_data);
+              (!o.h2c_valid || dut_->mbox_h2c_data_o == o.h2c_data) &&
+              (dut_->trig_o & wpmask()) == o.trig && dut_->aux_addr_o == o.aux_addr;
     IW_CHECK(check_, ok,
              "%s, edge %llu: pins break %d freeze %d dbgack %d intdis %d irq %d h2c_valid %d h2c_data "
-             "0x%08x c2h_ready %d; model %d %d %d %d %d %d 0x%08x %d (model cause 0x%03x ctrl 0x%02x)",
+             "0x%08x c2h_ready %d trig 0x%x aux_addr 0x%02x; model %d %d %d %d %d %d 0x%08x %d 0x%x 0x%02x (model "
+             "cause 0x%03x ctrl 0x%02x)",
              when, (unsigned long long)edge_, dut_->break_o, dut_->freeze_o, dut_->dbgack_o, dut_->intdis_o,
              dut_->monitor_irq_o, dut_->mbox_h2c_valid_o, dut_->mbox_h2c_data_o, dut_->mbox_c2h_ready_o,
-             o.brk, o.freeze, o.dbgack, o.intdis, o.monitor_irq, o.h2c_valid, o.h2c_data, o.c2h_ready,
+             dut_->trig_o, dut_->aux_addr_o, o.brk, o.freeze, o.dbgack, o.intdis, o.monitor_irq, o.h2c_valid,
+             o.h2c_data, o.c2h_ready, o.trig, o.aux_addr,
              model_->peek(reg::kCause), model_->peek(reg::kCtrl));
   }
 
@@ -211,8 +221,19 @@ class Bench {
                     d_.bus.addr, d_.bus.data, d_.bus.ctrl, d_.bus.ext, d_.chip.h2c_ready, d_.chip.c2h_valid,
                     d_.chip.c2h_data, dut_->ha_acc_valid_o, dut_->ha_spi_grant_o, dut_->ha_spi_refuse_o);
       iw::ErrorEvents ev{d_.js_len_err, d_.js_overrun, d_.sp_frame_err, refuse};
+      // The auxiliary port's strobes: decodes of this access; aux_addr_o the INDEX flop.
+      iw::AuxStrobe aux = model_->aux_strobe(acc);
+      IW_CHECK(check_, dut_->aux_valid_o == aux.valid && (!aux.valid || dut_->aux_write_o == aux.write) &&
+                           (!aux.valid || !aux.write || dut_->aux_wdata_o == aux.wdata) &&
+                           dut_->aux_addr_o == aux.addr,
+               "edge %llu: aux port valid %d write %d addr 0x%02x wdata 0x%08x, expected %d %d 0x%02x 0x%08x",
+               (unsigned long long)edge_ + 1, dut_->aux_valid_o, dut_->aux_write_o, dut_->aux_addr_o,
+               dut_->aux_wdata_o, aux.valid, aux.write, aux.addr, aux.wdata);
+      const bool aux_valid = dut_->aux_valid_o, aux_write = dut_->aux_write_o;
+      const uint32_t aux_index = dut_->aux_addr_o, aux_wdata = dut_->aux_wdata_o;
 
       advance(true);
+      if (aux_valid) aux_pins_.access(aux_write, aux_index, aux_wdata);
       ++edge_;
       uint32_t rdata = model_->step(acc, d_.bus, d_.chip, ev);
       if (acc.valid) {
@@ -615,6 +636,8 @@ class Bench {
     if (events_random_) {
       if (rng_.chance(0.003)) d_.js_len_err = true;
       if (rng_.chance(0.003)) d_.js_overrun = true;
+      // ext_halt_i now and then, whatever the halt state.
+      if (!bus_override_ && rng_.chance(0.002)) d_.bus.ext_halt = true;
     }
   }
 
@@ -624,7 +647,7 @@ class Bench {
   void measure_latency() {
     bool brk = dut_->break_o;
     if (brk && !prev_break_) {
-      bool wp_cause = (model_->peek(reg::kCause) & 0x7u) != 0;
+      bool wp_cause = (model_->peek(reg::kCause) & (0x7u | (1u << reg::kCauseExtBit))) != 0;
       if (wp_cause && have_first_hit_) {
         uint64_t lat = edge_ - first_hit_edge_;
         lat_min_ = std::min(lat_min_, lat);
@@ -637,12 +660,10 @@ class Bench {
     }
     if (brk) have_first_hit_ = false;
     prev_break_ = brk;
-    if (!brk && !have_first_hit_ && !(model_->peek(reg::kCtrl) & reg::kCtrlMonEn)) {
-      for (int n = 0; n < cfg_.num_wp; ++n)
-        if (model_->hit(n)) {
-          have_first_hit_ = true;
-          first_hit_edge_ = edge_;
-        }
+    // A fire with a halt action, or ext_halt_i, in the cycle now sampled (model).
+    if (!brk && !have_first_hit_ && model_->halt_due()) {
+      have_first_hit_ = true;
+      first_hit_edge_ = edge_;
     }
   }
 
@@ -650,7 +671,13 @@ class Bench {
   uint32_t amask() const { return cfg_.addr_w >= 32 ? 0xFFFFFFFFu : (1u << cfg_.addr_w) - 1u; }
   uint32_t dmask() const { return cfg_.data_w >= 32 ? 0xFFFFFFFFu : (1u << cfg_.data_w) - 1u; }
   uint32_t wpmask() const { return (1u << cfg_.num_wp) - 1u; }
-  uint32_t all_causes() const { return wpmask() | (1u << reg::kCauseReqBit) | (wpmask() << reg::kCauseMonLsb); }
+  uint32_t all_causes() const {
+    return wpmask() | (1u << reg::kCauseReqBit) | (1u << reg::kCauseExtBit) | (wpmask() << reg::kCauseMonLsb);
+  }
+  uint32_t ident() const {
+    return reg::kIdentVersion | (uint32_t(cfg_.num_wp) << reg::kIdentNumWpLsb) |
+           (cfg_.ext_bscan ? 1u << reg::kIdentExtBscanBit : 0u);
+  }
 
   // The specification's example: stop on a write to one address with nOPC = 1.
   void arm_example(int n, uint32_t address, Port port = kAnyPort) {
@@ -659,7 +686,7 @@ class Bench {
     write(wp(n, reg::kAddrMask), 0, port);
     write(wp(n, reg::kDataValue), uint32_t(rng_.bits(32)), port);
     write(wp(n, reg::kDataMask), 0xFFFFFFFFu, port);
-    write(wp(n, reg::kCtrlMask), 0x36, port);
+    write(wp(n, reg::kCtrlMask), 0xF6, port);
     write(wp(n, reg::kCtrlValue), 0x109, port);
   }
 
@@ -706,7 +733,7 @@ class Bench {
         if (a == reg::kMboxData) continue;
         uint32_t expect = 0;
         if (a == reg::kStatus) expect = reg::kStatIfen;  // IFEN = NOT intdis_o
-        if (a == reg::kIdent) expect = reg::kIdentVersion | (uint32_t(cfg_.num_wp) << reg::kIdentNumWpLsb);
+        if (a == reg::kIdent) expect = ident();
         expect_read(a, expect, "reset value", Port(port));
         ++n_reset_reads_;
       }
@@ -727,11 +754,12 @@ class Bench {
       expect_read(wp(n, reg::kAddrMask), amask(), "address mask all ones");
       expect_read(wp(n, reg::kDataValue), dmask(), "data value all ones");
       expect_read(wp(n, reg::kDataMask), dmask(), "data mask all ones");
-      expect_read(wp(n, reg::kCtrlValue), 0x13F, "control value all ones (RANGE, CHAIN read 0)");
-      expect_read(wp(n, reg::kCtrlMask), 0x3F, "control mask all ones (RANGE, CHAIN read 0)");
-      expect_read(wp(n, 6), 0, "watchpoint index 6");
-      if (wp(n, 7) != reg::kIdent) expect_read(wp(n, 7), 0, "watchpoint index 7");
-      for (int i = 0; i < 6; ++i) write(wp(n, i), 0);
+      expect_read(wp(n, reg::kCtrlValue), 0x1FFF, "control value all ones (bits 31:13 read 0)");
+      expect_read(wp(n, reg::kCtrlMask), 0xFF, "control mask all ones (bits 31:8 read 0)");
+      expect_read(wp(n, reg::kPass), 0xFFFF, "PASS all ones (bits 31:16 read 0)");
+      // Index 7 is a global register: AUX_ADDR (0x0F), AUX_DATA (0x17), identification.
+      if (wp(n, 7) == reg::kAuxAddr) expect_read(wp(n, 7), 0x800000FFu, "AUX_ADDR all ones");
+      for (int i = 0; i < 7; ++i) write(wp(n, i), 0);
     }
     w1c_mailbox();
     w1c_status();
@@ -1054,7 +1082,7 @@ class Bench {
     for (uint32_t a = 0; a < 32; ++a) {
       uint32_t expect = 0;
       if (a == reg::kStatus) expect = reg::kStatIfen;
-      if (a == reg::kIdent) expect = reg::kIdentVersion | (uint32_t(cfg_.num_wp) << reg::kIdentNumWpLsb);
+      if (a == reg::kIdent) expect = ident();
       expect_read(a, expect, "reset value after random start");
       ++n_reset_reads_;
     }
@@ -1092,7 +1120,7 @@ class Bench {
         write(wp(0, reg::kAddrValue), a_old);
         write(wp(0, reg::kAddrMask), 0);
         write(wp(0, reg::kDataMask), 0xFFFFFFFFu);
-        write(wp(0, reg::kCtrlMask), 0x3F);
+        write(wp(0, reg::kCtrlMask), 0xFF);
         write(wp(0, reg::kCtrlValue), 0x100);
         ticks(2);
         bool new_cycle = variant == 0 || variant == 2;  // the bus shows a_new
@@ -1163,6 +1191,121 @@ class Bench {
     cover(cov_same_edge_seen_ > 0, "write_hit_same_edge");
     cover(cov_late_old_seen_ > 0, "write one edge late, old value compared");
     cover(cov_mix_same_edge_ > 0 && cov_mix_late_ > 0, "mix_would_hit");
+  }
+
+  // Release 2.0 registers landing on exact edges against a matching cycle sampled at N:
+  // a PASS write at N (the new count is compared) and at N+1 (the written count is
+  // loaded, the decrement of that edge is lost, the fire decided by the old ZERO); a
+  // write of the chain source's control value on the edge it fires (the latch stays
+  // clear); ADDR_MODE and ACTION written at N (new compared) and at N+1 (old compared).
+  // Watchpoint 1 is the chain source (trigger only) on address A; watchpoint 0 watches
+  // B with CHAIN compared (halting) or A itself.
+  void test_land2() {
+    bus_mode_ = kBusIdle;
+    chip_random_ = true;
+    uint64_t reps = args_.num("reps", 20);
+    uint64_t cov_pass_n = 0, cov_pass_n1 = 0, cov_chain = 0, cov_field_n = 0, cov_field_n1 = 0;
+    for (uint64_t r = 0; r < reps; ++r) {
+      Port port = pick(kAnyPort);
+      const uint32_t a = uint32_t(rng_.bits(32)) & amask(), b = a ^ 0x4u;
+      const iw::BusPins at_a{true, a, 0, 0x09, 0};
+      write(reg::kCtrl, 0);
+      write(reg::kCause, all_causes());
+      for (int n = 0; n < cfg_.num_wp; ++n) write(wp(n, reg::kCtrlValue), 0);
+      // Watchpoint 0 on A, trigger only, PASS p: the write of PASS k lands at N or N+1.
+      const uint32_t p = uint32_t(rng_.range(1, 3)), k = uint32_t(rng_.range(0, 3));
+      write(wp(0, reg::kAddrValue), a);
+      write(wp(0, reg::kAddrMask), 0);
+      write(wp(0, reg::kDataMask), 0xFFFFFFFFu);
+      write(wp(0, reg::kCtrlMask), 0xFF);
+      write(wp(0, reg::kCtrlValue), reg::kWpcEnable | reg::action(reg::kActTrigger));
+      for (int late = 0; late < 2; ++late) {
+        write(wp(0, reg::kPass), p);
+        if (!late) {
+          land(port, true, wp(0, reg::kPass), k, &at_a);
+        } else {
+          land_late(port, wp(0, reg::kPass), k, at_a);
+        }
+        if (!late) tick();  // to N+1
+        // Sampled at N, compared at N+1: with the write at N the count k is compared
+        // (fires if k = 0, else k-1 after); at N+1 the old count p > 0 is compared (no
+        // fire) and k is loaded whole.
+        bool fired = dut_->trig_o & 1u;
+        uint32_t left = read(wp(0, reg::kPass), port);
+        bool want_fire = !late && k == 0;
+        uint32_t want_left = late ? k : (k == 0 ? 0 : k - 1);
+        IW_CHECK(check_, fired == want_fire && left == want_left,
+                 "PASS %u written at %s over PASS %u: fire %d, %u left; expected %d, %u", k, late ? "N+1" : "N", p,
+                 fired, left, want_fire, want_left);
+        if (fired == want_fire && left == want_left) ++(late ? cov_pass_n1 : cov_pass_n);
+      }
+      if (cfg_.num_wp >= 2) {
+        // The chain source's control value written on the edge it fires.
+        write(wp(0, reg::kCtrlValue), 0);
+        write(wp(0, reg::kPass), 0);
+        write(wp(1, reg::kAddrValue), a);
+        write(wp(1, reg::kAddrMask), 0);
+        write(wp(1, reg::kDataMask), 0xFFFFFFFFu);
+        write(wp(1, reg::kCtrlMask), 0xFF);
+        write(wp(1, reg::kCtrlValue), 0x1100);
+        write(wp(0, reg::kAddrValue), b);
+        write(wp(0, reg::kCtrlMask), 0xBF);
+        write(wp(0, reg::kCtrlValue), 0x140);
+        land_late(port, wp(1, reg::kCtrlValue), 0x1100, at_a);
+        IW_CHECK(check_, (dut_->trig_o & 2u) && !model_->chain_latch(1),
+                 "control write on the fire edge: trig 0x%x, model latch %d", dut_->trig_o, model_->chain_latch(1));
+        ticks(2);
+        bus_cycle(iw::BusPins{true, b, 0, 0x09, 0});
+        IW_CHECK(check_, !dut_->break_o, "B halted after the chain source's control write on its fire edge");
+        if (!dut_->break_o) ++cov_chain;
+        if (dut_->break_o) resume();
+        write(wp(1, reg::kCtrlValue), 0);
+      }
+      // ADDR_MODE and ACTION: old = equality, trigger only (matches A); new = not-equal,
+      // halt (no match). A mix (new ACTION, old ADDR_MODE) would halt.
+      write(wp(0, reg::kAddrValue), a);
+      write(wp(0, reg::kCtrlMask), 0xFF);
+      write(wp(0, reg::kPass), 0);
+      const uint32_t old_cv = reg::kWpcEnable | reg::action(reg::kActTrigger);
+      const uint32_t new_cv = reg::kWpcEnable | reg::action(reg::kActHalt) | reg::addr_mode(reg::kModeNe);
+      for (int late = 0; late < 2; ++late) {
+        write(wp(0, reg::kCtrlValue), old_cv);
+        if (!late) land(port, true, wp(0, reg::kCtrlValue), new_cv, &at_a);
+        else land_late(port, wp(0, reg::kCtrlValue), new_cv, at_a);
+        if (!late) tick();
+        bool fired = dut_->trig_o & 1u;
+        IW_CHECK(check_, !dut_->break_o && fired == (late != 0),
+                 "ADDR_MODE/ACTION written at %s: halt %d trig %d, expected 0 %d", late ? "N+1" : "N", dut_->break_o,
+                 fired, late);
+        if (!dut_->break_o && fired == (late != 0)) ++(late ? cov_field_n1 : cov_field_n);
+        if (dut_->break_o) resume();
+      }
+    }
+    std::printf("INFO sysside land2: PASS written at N %llu, at N+1 %llu; chain source's control written on "
+                "its fire edge %llu; ADDR_MODE/ACTION written at N %llu, at N+1 %llu\n",
+                (unsigned long long)cov_pass_n, (unsigned long long)cov_pass_n1, (unsigned long long)cov_chain,
+                (unsigned long long)cov_field_n, (unsigned long long)cov_field_n1);
+    std::printf("INFO cover pass_write_same_edge=%llu\n", (unsigned long long)cov_pass_n1);
+    cover(cov_pass_n > 0 && cov_pass_n1 > 0 && cov_field_n > 0 && cov_field_n1 > 0, "2.0 landings at N and N+1");
+    if (cfg_.num_wp >= 2) cover(cov_chain > 0, "chain source's control written on its fire edge");
+  }
+
+  // The cycle `bus` is sampled at N with the window or frame open; the write lands at
+  // N+1, the edge that ends that cycle's compare. Returns after N+1.
+  void land_late(Port port, uint32_t addr, uint32_t wdata, const iw::BusPins& bus) {
+    prepare_landing(port, true, addr, wdata);
+    forced_ = false;
+    hold_jtag_ = hold_spi_ = true;
+    bus_override_ = true;
+    d_.bus = bus;
+    if (port == kJtag) d_.js_active = true;
+    tick();
+    bus_override_ = false;
+    d_.bus = iw::BusPins{false, 0, 0, 0, 0};
+    forced_ = true;
+    tick();
+    hold_jtag_ = hold_spi_ = false;
+    IW_CHECK(check_, forced_req_.done, "late write not performed");
   }
 
   // DBGRQ: REQ on the edge the control write lands, in either mode; REQ held while
@@ -1465,6 +1608,7 @@ class Bench {
 
  public:
   Drive d_;
+  iw::AuxCompanion aux_pins_;
   bool in_reset_ = true;
   bool prev_frame_active_ = false, frame_overlap_ = false;
   Agent jtag_, spi_;

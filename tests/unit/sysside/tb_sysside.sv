@@ -1,10 +1,14 @@
 // System-domain core of imp-watch, wired as the top level wires it, with the JTAG and
 // SPI sides of the host arbiter driven from the testbench (no crossings, no reset
 // synchronizer). Bus ports are 32 bits wide; the low ADDR_W/DATA_W/NUM_WP bits are used.
+// Watchpoint n takes RANGE and CHAIN from watchpoint n+1 (0 for the highest) and the
+// dependent fire from watchpoint n-1 (0 for watchpoint 0), as "Match" and "Chain latch"
+// of the specification say.
 module tb_sysside #(
-    parameter integer NUM_WP = 2,
-    parameter integer ADDR_W = 32,
-    parameter integer DATA_W = 32
+    parameter integer NUM_WP    = 2,
+    parameter integer ADDR_W    = 32,
+    parameter integer DATA_W    = 32,
+    parameter integer EXT_BSCAN = 0
 ) (
     input  wire        clk_i,
     input  wire        rst_ni,
@@ -29,12 +33,20 @@ module tb_sysside #(
     input  wire [31:0] bus_data_i,
     input  wire [ 4:0] bus_ctrl_i,
     input  wire [ 2:0] bus_extern_i,
+    input  wire        ext_halt_i,
     // Halt and debug outputs
     output wire        break_o,
     output wire        freeze_o,
     output wire        dbgack_o,
     output wire        intdis_o,
     output wire        monitor_irq_o,
+    output wire [ 2:0] trig_o,
+    // Auxiliary register port
+    output wire        aux_valid_o,
+    output wire        aux_write_o,
+    output wire [ 7:0] aux_addr_o,
+    output wire [31:0] aux_wdata_o,
+    input  wire [31:0] aux_rdata_i,
     // Mailbox, chip side
     output wire [31:0] mbox_h2c_data_o,
     output wire        mbox_h2c_valid_o,
@@ -52,15 +64,17 @@ module tb_sysside #(
     output wire [31:0] dr_rdata_o,
     output wire [ 7:0] num_wp_o,
     output wire [ 7:0] addr_w_o,
-    output wire [ 7:0] data_w_o
+    output wire [ 7:0] data_w_o,
+    output wire        ext_bscan_o
 );
   `include "imp_watch_defs.vh"
 
   localparam integer CTRL_W = 5;
 
-  assign num_wp_o = NUM_WP[7:0];
-  assign addr_w_o = ADDR_W[7:0];
-  assign data_w_o = DATA_W[7:0];
+  assign num_wp_o    = NUM_WP[7:0];
+  assign addr_w_o    = ADDR_W[7:0];
+  assign data_w_o    = DATA_W[7:0];
+  assign ext_bscan_o = EXT_BSCAN != 0;
 
   wire                   ha_acc_valid;
   wire                   ha_acc_write;
@@ -74,6 +88,7 @@ module tb_sysside #(
   wire [  IW_CTRL_W-1:0] dr_ctrl_d;
   wire [     NUM_WP-1:0] dr_wp_cause_clr;
   wire                   dr_req_cause_clr;
+  wire                   dr_ext_cause_clr;
   wire [     NUM_WP-1:0] dr_mon_clr;
   wire [     NUM_WP-1:0] dr_wp_wr_en;
   wire [IW_WP_SEL_W-1:0] dr_wp_sel;
@@ -90,9 +105,21 @@ module tb_sysside #(
   wire [     CTRL_W-1:0] bs_ctrl_s1;
   wire [     NUM_WP-1:0] bs_extern_s1;
   wire [     NUM_WP-1:0] wp_hit_s1;
+  wire [     NUM_WP-1:0] wp_fire_s1;
+  wire [     NUM_WP-1:0] wp_chain;
+  wire [   2*NUM_WP-1:0] wp_action;
+  wire                   bs_ext_halt_s1;
+  // Neighbour inputs, padded with the 0 of the highest watchpoint and of watchpoint 0.
+  wire [       NUM_WP:0] wp_hit_pad = {1'b0, wp_hit_s1};
+  wire [       NUM_WP:0] wp_chain_pad = {1'b0, wp_chain};
+  wire [       NUM_WP:0] wp_fire_pad = {wp_fire_s1, 1'b0};
+  wire [     NUM_WP-1:0] trig;
 
   wire [     NUM_WP-1:0] hc_wp_cause;
   wire                   hc_req_cause;
+  wire                   hc_ext_cause;
+  wire                   hc_halt_start;
+  wire                   hc_ext_hit;
   wire [     NUM_WP-1:0] hc_mon_event;
   wire                   hc_halted;
   wire                   hc_capture;
@@ -112,6 +139,7 @@ module tb_sysside #(
   assign ha_spi_grant_o  = ha_spi_grant;
   assign ha_spi_refuse_o = ha_spi_refuse;
   assign dr_rdata_o      = dr_rdata;
+  assign trig_o          = 3'(trig);
 
   iw_host_arb u_host_arb (
       .clk_i            (clk_i),
@@ -135,10 +163,11 @@ module tb_sysside #(
   );
 
   iw_dbg_regs #(
-      .NUM_WP(NUM_WP),
-      .ADDR_W(ADDR_W),
-      .DATA_W(DATA_W),
-      .CTRL_W(CTRL_W)
+      .NUM_WP   (NUM_WP),
+      .ADDR_W   (ADDR_W),
+      .DATA_W   (DATA_W),
+      .CTRL_W   (CTRL_W),
+      .EXT_BSCAN(EXT_BSCAN)
   ) u_dbg_regs (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -152,6 +181,7 @@ module tb_sysside #(
       .ha_spi_refuse_i    (ha_spi_refuse),
       .hc_wp_cause_i      (hc_wp_cause),
       .hc_req_cause_i     (hc_req_cause),
+      .hc_ext_cause_i     (hc_ext_cause),
       .hc_mon_event_i     (hc_mon_event),
       .hc_halted_i        (hc_halted),
       .hc_dbgack_i        (dbgack_o),
@@ -159,6 +189,7 @@ module tb_sysside #(
       .hc_capture_i       (hc_capture),
       .hc_release_i       (hc_release),
       .hc_hit_i           (hc_hit),
+      .hc_ext_hit_i       (hc_ext_hit),
       .bs_addr_s1_i       (bs_addr_s1),
       .bs_data_s1_i       (bs_data_s1),
       .bs_ctrl_s1_i       (bs_ctrl_s1),
@@ -169,11 +200,13 @@ module tb_sysside #(
       .mb_h2c_overflow_i  (mb_h2c_overflow),
       .mb_c2h_empty_read_i(mb_c2h_empty_read),
       .mb_c2h_data_i      (mb_c2h_data),
+      .aux_rdata_i        (aux_rdata_i),
       .dr_rdata_o         (dr_rdata),
       .dr_ctrl_q_o        (dr_ctrl_q),
       .dr_ctrl_d_o        (dr_ctrl_d),
       .dr_wp_cause_clr_o  (dr_wp_cause_clr),
       .dr_req_cause_clr_o (dr_req_cause_clr),
+      .dr_ext_cause_clr_o (dr_ext_cause_clr),
       .dr_mon_clr_o       (dr_mon_clr),
       .dr_wp_wr_en_o      (dr_wp_wr_en),
       .dr_wp_sel_o        (dr_wp_sel),
@@ -181,7 +214,11 @@ module tb_sysside #(
       .dr_mb_push_o       (dr_mb_push),
       .dr_mb_pop_o        (dr_mb_pop),
       .dr_mb_wdata_o      (dr_mb_wdata),
-      .dr_mb_flag_clr_o   (dr_mb_flag_clr)
+      .dr_mb_flag_clr_o   (dr_mb_flag_clr),
+      .dr_aux_valid_o     (aux_valid_o),
+      .dr_aux_write_o     (aux_write_o),
+      .dr_aux_wdata_o     (aux_wdata_o),
+      .dr_aux_addr_o      (aux_addr_o)
   );
 
   iw_bus_sample #(
@@ -190,18 +227,20 @@ module tb_sysside #(
       .DATA_W(DATA_W),
       .CTRL_W(CTRL_W)
   ) u_bus_sample (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .bus_valid_i   (bus_valid_i),
-      .bus_addr_i    (bus_addr_i[ADDR_W-1:0]),
-      .bus_data_i    (bus_data_i[DATA_W-1:0]),
-      .bus_ctrl_i    (bus_ctrl_i),
-      .bus_extern_i  (bus_extern_i[NUM_WP-1:0]),
-      .bs_valid_s1_o (bs_valid_s1),
-      .bs_addr_s1_o  (bs_addr_s1),
-      .bs_data_s1_o  (bs_data_s1),
-      .bs_ctrl_s1_o  (bs_ctrl_s1),
-      .bs_extern_s1_o(bs_extern_s1)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .bus_valid_i     (bus_valid_i),
+      .bus_addr_i      (bus_addr_i[ADDR_W-1:0]),
+      .bus_data_i      (bus_data_i[DATA_W-1:0]),
+      .bus_ctrl_i      (bus_ctrl_i),
+      .bus_extern_i    (bus_extern_i[NUM_WP-1:0]),
+      .ext_halt_i      (ext_halt_i),
+      .bs_valid_s1_o   (bs_valid_s1),
+      .bs_addr_s1_o    (bs_addr_s1),
+      .bs_data_s1_o    (bs_data_s1),
+      .bs_ctrl_s1_o    (bs_ctrl_s1),
+      .bs_extern_s1_o  (bs_extern_s1),
+      .bs_ext_halt_s1_o(bs_ext_halt_s1)
   );
 
   genvar wp_index;
@@ -212,19 +251,27 @@ module tb_sysside #(
           .DATA_W(DATA_W),
           .CTRL_W(CTRL_W)
       ) u_wp_unit (
-          .clk_i         (clk_i),
-          .rst_ni        (rst_ni),
-          .dr_wp_wr_en_i (dr_wp_wr_en[wp_index]),
-          .dr_wp_sel_i   (dr_wp_sel),
-          .dr_wp_wdata_i (dr_wp_wdata),
-          .dr_disable_i  (dr_ctrl_q[IW_CTRL_DISABLE]),
-          .bs_valid_s1_i (bs_valid_s1),
-          .bs_addr_s1_i  (bs_addr_s1),
-          .bs_data_s1_i  (bs_data_s1),
-          .bs_ctrl_s1_i  (bs_ctrl_s1),
-          .bs_extern_s1_i(bs_extern_s1[wp_index]),
-          .wp_rdata_o    (wp_rdata[wp_index*32+:32]),
-          .wp_hit_s1_o   (wp_hit_s1[wp_index])
+          .clk_i          (clk_i),
+          .rst_ni         (rst_ni),
+          .dr_wp_wr_en_i  (dr_wp_wr_en[wp_index]),
+          .dr_wp_sel_i    (dr_wp_sel),
+          .dr_wp_wdata_i  (dr_wp_wdata),
+          .dr_disable_i   (dr_ctrl_q[IW_CTRL_DISABLE]),
+          .bs_valid_s1_i  (bs_valid_s1),
+          .bs_addr_s1_i   (bs_addr_s1),
+          .bs_data_s1_i   (bs_data_s1),
+          .bs_ctrl_s1_i   (bs_ctrl_s1),
+          .bs_extern_s1_i (bs_extern_s1[wp_index]),
+          .hc_halted_i    (hc_halted),
+          .hc_halt_start_i(hc_halt_start),
+          .wp_range_i     (wp_hit_pad[wp_index+1]),
+          .wp_chain_i     (wp_chain_pad[wp_index+1]),
+          .wp_dep_fire_i  (wp_fire_pad[wp_index]),
+          .wp_rdata_o     (wp_rdata[wp_index*32+:32]),
+          .wp_hit_s1_o    (wp_hit_s1[wp_index]),
+          .wp_fire_s1_o   (wp_fire_s1[wp_index]),
+          .wp_chain_o     (wp_chain[wp_index]),
+          .wp_action_o    (wp_action[wp_index*2+:2])
       );
     end
   endgenerate
@@ -234,24 +281,31 @@ module tb_sysside #(
   ) u_halt_ctrl (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .wp_hit_s1_i       (wp_hit_s1),
+      .wp_fire_s1_i      (wp_fire_s1),
+      .wp_action_i       (wp_action),
+      .bs_ext_halt_s1_i  (bs_ext_halt_s1),
       .dr_ctrl_q_i       (dr_ctrl_q),
       .dr_ctrl_d_i       (dr_ctrl_d),
       .dr_wp_cause_clr_i (dr_wp_cause_clr),
       .dr_req_cause_clr_i(dr_req_cause_clr),
+      .dr_ext_cause_clr_i(dr_ext_cause_clr),
       .dr_mon_clr_i      (dr_mon_clr),
       .break_o           (break_o),
       .freeze_o          (freeze_o),
       .dbgack_o          (dbgack_o),
       .intdis_o          (intdis_o),
       .monitor_irq_o     (monitor_irq_o),
+      .trig_o            (trig),
       .hc_wp_cause_o     (hc_wp_cause),
       .hc_req_cause_o    (hc_req_cause),
+      .hc_ext_cause_o    (hc_ext_cause),
       .hc_mon_event_o    (hc_mon_event),
       .hc_halted_o       (hc_halted),
+      .hc_halt_start_o   (hc_halt_start),
       .hc_capture_o      (hc_capture),
       .hc_release_o      (hc_release),
-      .hc_hit_o          (hc_hit)
+      .hc_hit_o          (hc_hit),
+      .hc_ext_hit_o      (hc_ext_hit)
   );
 
   iw_mailbox u_mailbox (
