@@ -30,6 +30,19 @@ class Directed {
     else if (test == "trig") test_trig();
     else if (test == "ext") test_ext();
     else h.chk.fail("unknown +test=%s", test.c_str());
+    // Plan points made of parts: reached when every part is.
+    auto all_of = [&](const char* point, std::initializer_list<const char*> parts) {
+      bool any = false;
+      uint64_t least = ~0ull;
+      for (const char* p : parts)
+        if (covers_.count(p)) {
+          any = true;
+          least = std::min(least, covers_[p]);
+        }
+      if (any) covers_[point] = least;
+    };
+    all_of("chain_same_edge", {"chain_same_edge_halt", "chain_same_edge_dep", "chain_ctrl_race"});
+    all_of("pass_write_same_edge", {"pass_write_decrement_edge", "pass_write_sampling_edge"});
     for (const auto& c : covers_) std::printf("INFO cover %s=%llu\n", c.first.c_str(), (unsigned long long)c.second);
     for (const auto& c : required_)
       IW_CHECK(h.chk, covers_[c] > 0, "cover point not reached: %s", c.c_str());
@@ -340,7 +353,7 @@ class Directed {
   }
   void test_chain() {
     for (const char* c : {"chain_sequence", "chain_clear_ctrl", "chain_clear_halt", "chain_clear_dep",
-                          "chain_same_edge", "chain_ctrl_race"})
+                          "chain_same_edge_halt", "chain_same_edge_dep", "chain_ctrl_race"})
       require(c);
     if (nwp >= 3) require("chain_three");
     if (!need(2, "chain")) return;
@@ -390,7 +403,7 @@ class Directed {
       IW_CHECK(h.chk, o.brk && (o.trig & 2u), "A with ext_halt_i: halt %d trig 0x%X", o.brk, o.trig);
       resume();
       expect_seq("A on the edge of a halt start, B", "B", ".", a, b);
-      cover("chain_same_edge");
+      cover("chain_same_edge_halt");
     }
     // A set meeting the dependent's fire on the same edge: the set wins. Both
     // watchpoints on one address X, the dependent trigger only.
@@ -404,7 +417,7 @@ class Directed {
       Outcome o3 = probe(cyc(x));
       IW_CHECK(h.chk, (o1.trig & 3u) == 2u && (o2.trig & 3u) == 3u && (o3.trig & 3u) == 3u,
                "X, X, X with both on X: trig_o 0x%X 0x%X 0x%X, expected 2 3 3", o1.trig, o2.trig, o3.trig);
-      if ((o3.trig & 3u) == 3u) cover("chain_same_edge");
+      if ((o3.trig & 3u) == 3u) cover("chain_same_edge_dep");
     }
     // The chain source's control value written on the edge it fires: A presented at a
     // random offset from the host event, B well after the landing. The clear wins when
@@ -448,7 +461,7 @@ class Directed {
   // ---- pass counter -------------------------------------------------------------------
   void test_pass() {
     for (const char* c : {"pass_count_0", "pass_count_1", "pass_count_many", "pass_readback", "pass_ffff",
-                          "pass_halted", "pass_write_same_edge", "pass_write_sampling_edge"})
+                          "pass_halted", "pass_write_decrement_edge", "pass_write_sampling_edge"})
       require(c);
     const uint32_t x = rand_addr();
     all_off();
@@ -533,7 +546,7 @@ class Directed {
       IW_CHECK(h.chk, left == want, "PASS %u written at edge %llu with %llu matches after it: reads %u, expected %u",
                k, (unsigned long long)landed_, (unsigned long long)matches_after, left, want);
       (void)fires_after;
-      if (landed_match_old_ & 1u) cover("pass_write_same_edge");
+      if (landed_match_old_ & 1u) cover("pass_write_decrement_edge");
       if (landed_match_new_ & 1u) cover("pass_write_sampling_edge");
     }
   }

@@ -1285,7 +1285,7 @@ class Bench {
                 "its fire edge %llu; ADDR_MODE/ACTION written at N %llu, at N+1 %llu\n",
                 (unsigned long long)cov_pass_n, (unsigned long long)cov_pass_n1, (unsigned long long)cov_chain,
                 (unsigned long long)cov_field_n, (unsigned long long)cov_field_n1);
-    std::printf("INFO cover pass_write_same_edge=%llu\n", (unsigned long long)cov_pass_n1);
+    std::printf("INFO cover pass_write_same_edge=%llu\n", (unsigned long long)std::min(cov_pass_n, cov_pass_n1));
     cover(cov_pass_n > 0 && cov_pass_n1 > 0 && cov_field_n > 0 && cov_field_n1 > 0, "2.0 landings at N and N+1");
     if (cfg_.num_wp >= 2) cover(cov_chain > 0, "chain source's control written on its fire edge");
   }
