@@ -407,7 +407,9 @@ void reserved_addresses(Harness& h) {
   int count = 0;
   for (uint32_t addr = kWpBase; addr < kIdent; ++addr) {
     int n = int((addr - kWpBase) / 8), index = int(addr & 7);
-    if (n < num_wp && index < 6) continue;
+    // Index 7 of every group is a global register (AUX_ADDR, AUX_DATA, identification);
+    // indices 0 to 6 of an implemented watchpoint are its registers.
+    if ((n < num_wp && index < kWpRegs) || index == 7) continue;
     bool spi = (addr & 1) != 0;
     host_write(h, spi, addr, (uint32_t)h.rng.bits(32) | 1u);
     uint32_t got = host_read(h, !spi, addr);
@@ -418,7 +420,7 @@ void reserved_addresses(Harness& h) {
   // The implemented registers kept their values (the harness compares each read with the
   // model, which ignored the writes).
   for (int n = 0; n < num_wp; ++n)
-    for (int index = 0; index < 6; ++index) h.jtag_read(wp(n, index));
+    for (int index = 0; index < kWpRegs; ++index) h.jtag_read(wp(n, index));
   std::printf("MEASURE reserved_addresses=%d\n", count);
 }
 
