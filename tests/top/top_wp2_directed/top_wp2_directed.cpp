@@ -118,7 +118,7 @@ class Directed {
   uint32_t watch_addr_ = 0xFFFFFFFFu, watch_data_ = 0;
   uint64_t landed_ = 0;
   uint32_t landed_match_old_ = 0, landed_match_new_ = 0, landed_fired_ = 0;
-  uint64_t trig_count_[3] = {};
+  uint64_t trig_count_[3] = {}, trig_run_[3] = {}, trig_run_max_[3] = {};
   uint64_t break_falls_ = 0;
   bool prev_break_ = false;
   void observe() {
@@ -129,8 +129,12 @@ class Directed {
       landed_fired_ = h.model.last_edge().fired;
       landed_match_new_ = h.model.matches();
     }
-    for (int n = 0; n < nwp; ++n)
-      if ((h.dut()->trig_o >> n) & 1u) ++trig_count_[n];
+    for (int n = 0; n < nwp; ++n) {
+      bool t = (h.dut()->trig_o >> n) & 1u;
+      if (t) ++trig_count_[n];
+      trig_run_[n] = t ? trig_run_[n] + 1 : 0;
+      trig_run_max_[n] = std::max(trig_run_max_[n], trig_run_[n]);
+    }
     if (prev_break_ && !h.dut()->break_o) ++break_falls_;
     prev_break_ = h.dut()->break_o;
   }
@@ -642,17 +646,14 @@ class Directed {
     all_off();
     set_wp(0, x, 0, cv_of(kActTrigger), 0xFF);
     const uint64_t t0 = trig_count_[0];
-    uint64_t high_run = 0, best = 0;
+    trig_run_max_[0] = 0;
     for (int i = 0; i < 5; ++i) queue_.push_back(cyc(x));
     h.run_until([&] { return queue_.empty(); }, 1000, "five cycles");
-    for (int i = 0; i < 4; ++i) {
-      h.run_cycles(1);
-      high_run = (h.dut()->trig_o & 1u) ? high_run + 1 : 0;
-      best = std::max(best, high_run);
-    }
-    h.run_cycles(3);
-    IW_CHECK(h.chk, trig_count_[0] - t0 == 5, "five fires: %llu trig_o clocks", (unsigned long long)(trig_count_[0] - t0));
-    if (trig_count_[0] - t0 == 5 && best >= 3) cover("trig_consecutive");
+    h.run_cycles(6);
+    IW_CHECK(h.chk, trig_count_[0] - t0 == 5 && trig_run_max_[0] == 5,
+             "five fires on consecutive cycles: %llu trig_o clocks, longest run %llu",
+             (unsigned long long)(trig_count_[0] - t0), (unsigned long long)trig_run_max_[0]);
+    if (trig_count_[0] - t0 == 5 && trig_run_max_[0] == 5) cover("trig_consecutive");
   }
 
   // ---- ext_halt_i -----------------------------------------------------------------------
