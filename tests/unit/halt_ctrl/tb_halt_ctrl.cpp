@@ -145,12 +145,12 @@ class Bench {
 
   void check_decisions() {
     iw::HaltEdge e = model_.decide(in_);
-    bool ok = dut_->hc_halt_start_o == e.halt_start && dut_->hc_capture_o == e.capture &&
+    bool ok = dut_->hc_halt_rise_o == e.halt_start && dut_->hc_capture_o == e.capture &&
               dut_->hc_release_o == e.release && dut_->hc_hit_o == e.hit && dut_->hc_ext_hit_o == e.ext_hit;
     IW_CHECK(check_, ok,
              "before the edge: halt_start %d capture %d release %d hit 0x%X ext_hit %d; expected %d %d %d 0x%X %d "
              "(fire 0x%X ext %d mon_en %d halted %d)",
-             dut_->hc_halt_start_o, dut_->hc_capture_o, dut_->hc_release_o, dut_->hc_hit_o, dut_->hc_ext_hit_o,
+             dut_->hc_halt_rise_o, dut_->hc_capture_o, dut_->hc_release_o, dut_->hc_hit_o, dut_->hc_ext_hit_o,
              e.halt_start, e.capture, e.release, e.hit, e.ext_hit, in_.fire, in_.ext_s1, in_.mon_en,
              model_.halted());
     // Figures for the plan's cover points, from the model's view of this edge.

@@ -112,7 +112,7 @@ class Bench {
     dut_->bs_ctrl_s1_i = 0;
     dut_->bs_extern_s1_i = 0;
     dut_->hc_halted_i = 0;
-    dut_->hc_halt_start_i = 0;
+    dut_->hc_halt_rise_i = 0;
     dut_->wp_range_i = 0;
     dut_->wp_chain_i = 0;
     dut_->wp_dep_fire_i = 0;
@@ -271,7 +271,7 @@ class Bench {
     e.halted = dut_->hc_halted_i;
     e.halt_start = !e.halted && rng_.chance(0.05);
     e.dep_fire = rng_.chance(0.1);
-    dut_->hc_halt_start_i = e.halt_start;
+    dut_->hc_halt_rise_i = e.halt_start;
     dut_->wp_dep_fire_i = e.dep_fire;
     dut_->dr_wp_wr_en_i = 0;
     last_written_ = -1;
