@@ -25,7 +25,7 @@ int main(int argc, char** argv) {
   iwtop::Harness h(argc, argv, "top_wp2_random");
   const int nwp = h.model.config().num_wp;
   const uint64_t want_cycles = h.args.num("bus_cycles", 10000);
-  const double hit_bias = h.args.real("hit_bias", 0.3);
+  const double hit_bias = h.args.real("hit_bias", 0.4);
   Stats st;
 
   auto host_write = [&](uint32_t addr, uint32_t data) {
@@ -87,12 +87,37 @@ int main(int argc, char** argv) {
       default: return rand_pass();
     }
   };
+  auto set_wp = [&](int n, uint32_t av, uint32_t cv, uint32_t cm) {
+    host_write(wp(n, kCtrlValue), 0);
+    host_write(wp(n, kAddrValue), av);
+    host_write(wp(n, kAddrMask), h.rng.chance(0.7) ? 0u : (1u << h.rng.range(1, 6)) - 1u);
+    host_write(wp(n, kDataMask), 0xFFFFFFFFu);
+    host_write(wp(n, kCtrlMask), cm);
+    host_write(wp(n, kPass), h.rng.chance(0.7) ? 0u : (uint32_t)h.rng.range(1, 3));
+    host_write(wp(n, kCtrlValue), cv);
+  };
+  // A neighbour pair set up as the specification's examples, with random bounds and
+  // actions: a range (or an exclusion) from n+1's "< hi" and n's ">= lo", or "B only
+  // after A" with A on n+1.
+  auto structured_pair = [&](int n) {
+    uint32_t lo = (uint32_t)h.rng.bits(32) & 0xFFFFF000u, hi = lo + (uint32_t)h.rng.range(16, 4000);
+    uint32_t act_n = (uint32_t)h.rng.range(0, 3);
+    if (h.rng.chance(0.5)) {
+      set_wp(n + 1, hi, kWpcEnable | addr_mode(kModeLt) | action(h.rng.chance(0.7) ? kActTrigger : (uint32_t)h.rng.range(0, 3)), 0xFF);
+      set_wp(n, lo, kWpcEnable | addr_mode(kModeGe) | action(act_n) | (h.rng.chance(0.7) ? kWpcRange : 0u), 0x7F);
+    } else {
+      set_wp(n + 1, lo, kWpcEnable | action(h.rng.chance(0.7) ? kActTrigger : kActMonitor), 0xFF);
+      set_wp(n, hi, kWpcEnable | kWpcChain | action(act_n), 0xBF);
+    }
+  };
   auto configure_all = [&]() {
     for (int n = 0; n < nwp; ++n) {
       host_write(wp(n, kCtrlValue), 0);
       for (int i : {kAddrValue, kAddrMask, kDataValue, kDataMask, kCtrlMask, kPass}) host_write(wp(n, i), rand_reg(i));
       host_write(wp(n, kCtrlValue), rand_ctrl_value());
     }
+    for (int n = 0; n + 1 < nwp; ++n)
+      if (h.rng.chance(0.5)) structured_pair(n);
   };
   uint32_t ctrl_bits = 0;  // MON_EN and DISABLE as last written
   auto rand_ctrl = [&]() {
@@ -119,12 +144,20 @@ int main(int argc, char** argv) {
     if (h.rng.chance(0.2)) a ^= 1u << h.rng.range(0, 31);
     return (a & ~m) | ((uint32_t)h.rng.bits(32) & m);
   };
-  uint64_t sent = 0, last_sent_cycle = 0;
+  // The sequencer runs in bursts (75% of the clocks carry a cycle) between long quiet
+  // stretches (1%), so that the run's 10,000 cycles meet many configurations: the hosts
+  // rewrite registers in both phases.
+  uint64_t sent = 0, last_sent_cycle = 0, phase_end = 0;
+  bool burst = false;
   int ext_left = 0;
   h.bus_gen = [&](iw::BusPins& b) {
+    if (h.cycle() >= phase_end) {
+      burst = !burst;
+      phase_end = h.cycle() + (burst ? h.rng.range(30, 150) : h.rng.range(500, 3000));
+    }
     // ext_halt_i: short pulses, whatever the halt state.
     if (ext_left > 0) --ext_left;
-    else if (h.rng.chance(0.0015)) ext_left = (int)h.rng.range(1, 3);
+    else if (h.rng.chance(0.0004)) ext_left = (int)h.rng.range(1, 3);
     b.ext_halt = ext_left > 0;
     b.addr = (uint32_t)h.rng.bits(32);
     b.data = (uint32_t)h.rng.bits(32);
@@ -132,12 +165,17 @@ int main(int argc, char** argv) {
     b.ext = (uint32_t)h.rng.bits(3);
     b.valid = false;
     if (h.dut()->break_o || sent >= want_cycles) return;  // the sequencer is stalled
-    if (!h.rng.chance(0.75)) return;
+    if (!h.rng.chance(burst ? 0.75 : 0.01)) return;
     b.valid = true;
     ++sent;
     last_sent_cycle = h.cycle();
     if (!h.rng.chance(hit_bias)) return;
     int n = (int)h.rng.range(0, nwp - 1);
+    // A watchpoint that waits on its neighbour's chain latch: mostly aim at the
+    // neighbour first, so that sequences happen.
+    if (n + 1 < nwp && !(h.model.peek(wp(n, kCtrlMask)) & kWpcChain) &&
+        (h.model.peek(wp(n, kCtrlValue)) & kWpcChain) && !h.model.chain_latch(n + 1) && h.rng.chance(0.7))
+      n = n + 1;
     uint32_t cm = h.model.peek(wp(n, kCtrlMask)), cv = h.model.peek(wp(n, kCtrlValue));
     // A RANGE-compared watchpoint: half of the time the partner's bound instead.
     if (n + 1 < nwp && !(cm & kWpcRange) && h.rng.chance(0.5)) b.addr = near_bound(n + 1);
@@ -203,7 +241,7 @@ int main(int argc, char** argv) {
     if (r < 45) {
       // One register of one watchpoint rewritten with the bus running.
       int n = (int)h.rng.range(0, nwp - 1);
-      int i = (int)h.rng.range(0, 6);
+      int i = h.rng.chance(0.3) ? (int)kCtrlValue : (int)h.rng.range(0, 6);
       host_write(wp(n, i), rand_reg(i));
       ++reconfigs;
       ++st.writes_while_running;
@@ -215,7 +253,7 @@ int main(int argc, char** argv) {
       int n = (int)h.rng.range(0, nwp - 1);
       host_read(wp(n, h.rng.chance(0.6) ? kPass : (int)h.rng.range(0, 5)));
       ++reads;
-    } else if (r < 78) {
+    } else if (r < 80) {
       configure_all();
     }
   }
