@@ -9,89 +9,7 @@ its failure is reported as KNOWN-FAIL and kept out of the failed count.
 Failing tests
 =============
 
-The RTL is at release 2.0; the C++ reference model (``tests/common/iw_model.*``) and
-the tests built on it are still at 1.0, so every run that reads the identification
-register, or whose random writes reach the new watchpoint fields, disagrees with it.
-Two diagnostic runs of ``make test`` on a copy of the tree, never committed, sorted
-the failures: with the identification version set back to 0x01, the runs marked
-"version" pass; with, in addition, RANGE and CHAIN ignored, ADDR_MODE and ACTION held
-at 00, PASS held at zero and the new read fields hidden (bound checkers off, since
-they flag exactly those changes), all 134 runs pass. No bound checker assertion
-fired in any run of the 2.0 build. Each line goes when the model reaches 2.0.
-
-- ``test:top_bad_input/rated``: 0x0E (PASS of watchpoint 0) and 0x0F (AUX_ADDR) are registers in 2.0 and the version is 0x02; the reference model's map is 1.0.
-- ``test:top_bad_input/sync_jitter``: 0x0E (PASS of watchpoint 0) and 0x0F (AUX_ADDR) are registers in 2.0 and the version is 0x02; the reference model's map is 1.0.
-- ``test:top_bad_input/clock_and_sync_jitter``: 0x0E (PASS of watchpoint 0) and 0x0F (AUX_ADDR) are registers in 2.0 and the version is 0x02; the reference model's map is 1.0.
-- ``test:top_dbgrq/rated``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_dbgrq/sync_jitter``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_dbgrq/clock_and_sync_jitter``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_mailbox/rated``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_mailbox/sync_jitter``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_mailbox/clock_and_sync_jitter``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_reset/rated``: its random writes to both watchpoints' control registers set the 2.0 fields (RANGE, CHAIN, ADDR_MODE, ACTION), which change matches and actions, and the version is 0x02; the reference model applies the 1.0 rule.
-- ``test:top_reset/sync_jitter``: its random writes to both watchpoints' control registers set the 2.0 fields (RANGE, CHAIN, ADDR_MODE, ACTION), which change matches and actions, and the version is 0x02; the reference model applies the 1.0 rule.
-- ``test:top_reset/clock_and_sync_jitter``: its random writes to both watchpoints' control registers set the 2.0 fields (RANGE, CHAIN, ADDR_MODE, ACTION), which change matches and actions, and the version is 0x02; the reference model applies the 1.0 rule.
-- ``test:top_reset/overrun_event_then_one_rti_tck``: its random writes to both watchpoints' control registers set the 2.0 fields (RANGE, CHAIN, ADDR_MODE, ACTION), which change matches and actions, and the version is 0x02; the reference model applies the 1.0 rule.
-- ``test:top_sigrok/seed1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_sigrok/seed2``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_sigrok/sync_jitter``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_spi_reconfig/rated``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_spi_reconfig/sync_jitter``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_spi_reconfig/clock_and_sync_jitter``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_stop_on_write/rated``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_stop_on_write/sync_jitter``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_stop_on_write/clock_and_sync_jitter``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_worked_example/rated``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_worked_example/sync_jitter``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:top_worked_example/clock_and_sync_jitter``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside/regs_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/regs_s2``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/random_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/random_s2``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/random_s3``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/landing_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside/landing_s2``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside/dbgrq_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside/dbgrq_s2``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside/monitor_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/monitor_s2``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/capture_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/capture_s2``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/init_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/init_s2``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/init_s3``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/reset_mid_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/reset_mid_s2``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/arb_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside/random_ovl_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/random_ovl_s2``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside/random_late_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside_wp1/regs_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_wp1/regs_s2``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_wp1/random_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside_wp1/monitor_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside_wp1/capture_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside_wp1/dbgrq_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside_wp1/landing_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside_wp1/reset_mid_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside_wp3/regs_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_wp3/regs_s2``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_wp3/random_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_wp3/monitor_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_wp3/capture_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_wp3/dbgrq_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside_wp3/landing_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside_wp3/reset_mid_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_narrow/regs_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_narrow/random_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_narrow/random_s2``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_narrow/landing_s1``: version: identification reads 0x02 (2.0); the reference model still reports 0x01.
-- ``test:sysside_narrow/capture_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:sysside_narrow/monitor_s1``: the 2.0 map and rule (control value bits 12:6 and mask bits 7:6 stored and compared, PASS, ADDR_MODE, ACTION, AUX_ADDR) and version 0x02; the reference model is 1.0.
-- ``test:wp_unit/seed1``: control value bits 12:6, control mask bits 7:6 and PASS (index 6) are stored and read back in 2.0; the reference model's watchpoint registers are 1.0.
-- ``test:wp_unit/seed2``: control value bits 12:6, control mask bits 7:6 and PASS (index 6) are stored and read back in 2.0; the reference model's watchpoint registers are 1.0.
-- ``test:wp_unit/seed3``: control value bits 12:6, control mask bits 7:6 and PASS (index 6) are stored and read back in 2.0; the reference model's watchpoint registers are 1.0.
-- ``test:wp_unit/seed4``: control value bits 12:6, control mask bits 7:6 and PASS (index 6) are stored and read back in 2.0; the reference model's watchpoint registers are 1.0.
+None.
 
 Missed targets
 ==============
@@ -135,19 +53,41 @@ Known weaknesses
   the arbiter). ``make pnr`` has not been run on the 2.0 RTL.
 - The formal wrapper of ``iw_halt_ctrl`` ties ACTION to 00, ``bs_ext_halt_s1_i`` and
   the EXT clear to 0, so ``make formal`` proves the 1.0 protocol only; the 2.0 rules
-  of the unit (actions, EXT, trigger pulses, halt start) are checked by its bound
-  checker in simulation, where no test drives ``ext_halt_i`` yet.
+  of the unit (actions, EXT, trigger pulses, halt start) are checked in simulation
+  only: by its bound checker and against the reference model in the ``halt_ctrl``
+  unit test and the top-level tests, which drive ``ext_halt_i``.
 - The gate-level reset bench does not check the reset values of ``trig_o`` and
   ``aux_valid_o``; they are left unconnected there.
+- Through the pins a host write's landing edge is not chosen by the test (the
+  crossings give 1 to 4 clocks): the top-level cases that write PASS, a control
+  value or a chain source's control value in the cycle of a match
+  (``top_wp2_directed`` pass, fields and chain) take the outcome of each race from
+  the model at the observed landing edge, check every output on every clock, and
+  count the races that met the edge they aim at. The landings on exactly N and N+1
+  are driven in the system-side test (``sysside`` land2), at the register file's
+  access port.
+- ``tests/unit/wp_unit`` neither writes nor reads select index 7 of
+  ``iw_wp_unit``: the specification gives the unit no register there (index 7 is
+  global).
+- The stand-in companion on the auxiliary port (``iw::AuxCompanion``) is one C++
+  class, used both on the pins and inside the model; ``top_aux`` types its expected
+  words per case from the class's definition, and the harness checks that the two
+  copies agree on every clock. A companion that needs wait states is outside what the
+  port allows and is not modelled.
+- The random 2.0 tests reach their cover checks (every ACTION and ADDR_MODE fired,
+  RANGE with value 0 and 1, CHAIN, PASS decrements, ``ext_halt_i``) by biased
+  stimulus on their fixed seeds; an earlier, less biased version of the stimulus
+  missed the RANGE value 1 and CHAIN checks on some seeds (no output mismatch in
+  those runs).
 
 Not yet built
 =============
 
-- Release 2.0: the reference model and the tests of the new features (address
-  modes, RANGE and CHAIN, the pass counter, actions, ``trig_o``, ``ext_halt_i``, the
-  auxiliary register port, the identification fields) are not in this change, so
-  the plan's 2.0 cover points are not measured. The external boundary-scan port is
-  not built: EXT_BSCAN only sets identification bit 16.
+- The external boundary-scan port is not built: EXT_BSCAN only sets identification
+  bit 16.
+- ``make coverage`` has not been run on the 2.0 tests: the plan's 2.0 cover points
+  are printed by the tests (``INFO cover NAME=N``) and read by ``scripts/coverage``,
+  but no line or branch figure exists for the 2.0 RTL.
 
 - sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
   not of the long random tests; its jtag decoder takes an extra bit from a scan that
