@@ -239,13 +239,14 @@ bool Model::halt_due() const {
 }
 
 // "Auxiliary register port": valid = access & address = AUX_DATA; write and write data
-// follow the access; the address is the INDEX flop.
+// carry every arbitrated access, whatever its address, and are 0 between accesses; the
+// address is the INDEX flop.
 AuxStrobe Model::aux_strobe(const HostAccess& access) const {
   AuxStrobe s{};
   s.valid = access.valid && (access.addr & 0x1Fu) == reg::kAuxData;
-  s.write = access.write;
+  s.write = access.valid && access.write;
   s.addr = aux_index();
-  s.wdata = access.wdata;
+  s.wdata = access.valid ? access.wdata : 0u;
   return s;
 }
 

@@ -55,7 +55,8 @@ struct ModelOutputs {
   uint32_t aux_addr;  // aux_addr_o, the AUX_ADDR INDEX flop
 };
 
-// The auxiliary port's access strobes for an arbitrated access (decodes, not flops).
+// The auxiliary port's pins for an arbitrated access (decodes, not flops): valid for
+// AUX_DATA; write and write data of every access, 0 between accesses; INDEX.
 struct AuxStrobe {
   bool valid, write;
   uint32_t addr, wdata;

@@ -639,17 +639,16 @@ class Harness {
   }
 
   // Before an edge: aux_valid_o is the decode of the access at the register file
-  // (address AUX_DATA); write and write data follow it; aux_addr_o is the INDEX flop.
+  // (address AUX_DATA); write and write data carry every access and are 0 between
+  // accesses; aux_addr_o is the INDEX flop.
   void check_aux_strobe(const iw::HostAccess& acc, bool valid, bool write, uint32_t index,
                         uint32_t wdata) {
     iw::AuxStrobe want = model.aux_strobe(acc);
     IW_CHECK(chk, valid == want.valid, "aux_valid_o=%d before the edge, expected %d (access %d addr 0x%02X)",
              valid, want.valid, acc.valid, acc.addr);
-    if (want.valid) {
-      IW_CHECK(chk, write == want.write, "aux_write_o=%d, expected %d", write, want.write);
-      if (want.write)
-        IW_CHECK(chk, wdata == want.wdata, "aux_wdata_o=0x%08X, expected 0x%08X", wdata, want.wdata);
-    }
+    IW_CHECK(chk, write == want.write && wdata == want.wdata,
+             "aux_write_o=%d aux_wdata_o=0x%08X before the edge, expected %d 0x%08X (access %d)", write, wdata,
+             want.write, want.wdata, acc.valid);
     IW_CHECK(chk, index == want.addr, "aux_addr_o=0x%02X before the edge, model INDEX 0x%02X", index,
              want.addr);
   }

@@ -221,11 +221,11 @@ class Bench {
                     d_.bus.addr, d_.bus.data, d_.bus.ctrl, d_.bus.ext, d_.chip.h2c_ready, d_.chip.c2h_valid,
                     d_.chip.c2h_data, dut_->ha_acc_valid_o, dut_->ha_spi_grant_o, dut_->ha_spi_refuse_o);
       iw::ErrorEvents ev{d_.js_len_err, d_.js_overrun, d_.sp_frame_err, refuse};
-      // The auxiliary port's strobes: decodes of this access; aux_addr_o the INDEX flop.
+      // The auxiliary port's pins: valid the AUX_DATA decode, write and write data of every
+      // access and 0 between accesses, aux_addr_o the INDEX flop.
       iw::AuxStrobe aux = model_->aux_strobe(acc);
-      IW_CHECK(check_, dut_->aux_valid_o == aux.valid && (!aux.valid || dut_->aux_write_o == aux.write) &&
-                           (!aux.valid || !aux.write || dut_->aux_wdata_o == aux.wdata) &&
-                           dut_->aux_addr_o == aux.addr,
+      IW_CHECK(check_, dut_->aux_valid_o == aux.valid && dut_->aux_write_o == aux.write &&
+                           dut_->aux_wdata_o == aux.wdata && dut_->aux_addr_o == aux.addr,
                "edge %llu: aux port valid %d write %d addr 0x%02x wdata 0x%08x, expected %d %d 0x%02x 0x%08x",
                (unsigned long long)edge_ + 1, dut_->aux_valid_o, dut_->aux_write_o, dut_->aux_addr_o,
                dut_->aux_wdata_o, aux.valid, aux.write, aux.addr, aux.wdata);
