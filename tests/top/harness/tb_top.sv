@@ -3,7 +3,8 @@
 // observed by hierarchical reference so that the C++ scoreboard can align its model, and
 // the derived resets and the reset state of both channels, for the scan test mode test.
 module tb_top #(
-    parameter integer NUM_WP = 2
+    parameter integer NUM_WP    = 2,
+    parameter integer EXT_BSCAN = 0
 ) (
     input  wire              clk_i,
     input  wire              rst_ni,
@@ -52,6 +53,7 @@ module tb_top #(
     output wire              obs_spi_frame_o,
     output wire              obs_spi_busy_o,
     output wire [       1:0] obs_num_wp_o,
+    output wire              obs_ext_bscan_o,
     output wire [       3:0] obs_tap_state_o,
     // Observation of the derived resets and of the channels' reset state.
     output wire              obs_sys_rst_n_o,
@@ -70,7 +72,8 @@ module tb_top #(
 );
 
   imp_watch #(
-      .NUM_WP(NUM_WP)
+      .NUM_WP   (NUM_WP),
+      .EXT_BSCAN(EXT_BSCAN)
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -120,6 +123,7 @@ module tb_top #(
   assign obs_spi_frame_o     = u_dut.u_dbg_regs.sp_frame_err_i;
   assign obs_spi_busy_o      = u_dut.u_dbg_regs.ha_spi_refuse_i;
   assign obs_num_wp_o        = 2'(NUM_WP);
+  assign obs_ext_bscan_o     = EXT_BSCAN != 0;
   // For traces only: the TAP state flop, never used for an expected value.
   assign obs_tap_state_o     = u_dut.u_tap_fsm.tf_state_q;
   // The system reset synchronizer's output, the TCK channel's reset and the SPI frame
