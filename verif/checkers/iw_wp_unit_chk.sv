@@ -130,6 +130,9 @@ module iw_wp_unit_chk #(
   a_fire_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wp_fire_s1_o == (chk_counted && wp_pass_q == '0));
+  a_fire_zero_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wp_fire_s1_o == (wp_hit_s1_o && !hc_halted_i && wp_pass_zero_q));
   a_no_fire_while_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hc_halted_i |-> !wp_fire_s1_o);
   // ZERO is the registered "count is zero", in step with the count.
