@@ -6,6 +6,7 @@ verif/checkers/iw_spi_shift_chk.sv
 verif/checkers/iw_spi_port_chk.sv
 verif/checkers/iw_host_arb_chk.sv
 verif/checkers/iw_dbg_regs_chk.sv
+verif/checkers/iw_bus_sample_chk.sv
 verif/checkers/iw_wp_unit_chk.sv
 verif/checkers/iw_halt_ctrl_chk.sv
 verif/checkers/iw_mailbox_chk.sv

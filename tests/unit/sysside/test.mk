@@ -4,7 +4,7 @@ SYSSIDE_VSRC := tests/unit/sysside/tb_sysside.sv rtl/iw_host_arb.v rtl/iw_dbg_re
                 rtl/iw_bus_sample.v rtl/iw_wp_unit.v rtl/iw_halt_ctrl.v rtl/iw_mailbox.v \
                 verif/checkers/iw_host_arb_chk.sv verif/checkers/iw_dbg_regs_chk.sv \
                 verif/checkers/iw_wp_unit_chk.sv verif/checkers/iw_halt_ctrl_chk.sv \
-                verif/checkers/iw_mailbox_chk.sv
+                verif/checkers/iw_mailbox_chk.sv verif/checkers/iw_bus_sample_chk.sv
 SYSSIDE_CSRC := tests/unit/sysside/tb_sysside.cpp tests/common/iw_model.cpp
 
 TESTS += sysside sysside_wp1 sysside_wp3 sysside_narrow
