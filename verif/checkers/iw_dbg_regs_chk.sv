@@ -8,54 +8,67 @@ module iw_dbg_regs_chk #(
     parameter integer CTRL_W    = 5,
     parameter integer EXT_BSCAN = 0
 ) (
-    input wire              clk_i,
-    input wire              rst_ni,
-    input wire              ha_acc_valid_i,
-    input wire              ha_acc_write_i,
-    input wire [       4:0] ha_acc_addr_i,
-    input wire [      31:0] ha_acc_wdata_i,
-    input wire              js_len_err_i,
-    input wire              js_overrun_i,
-    input wire              sp_frame_err_i,
-    input wire              ha_spi_refuse_i,
-    input wire              hc_halted_i,
-    input wire              hc_dbgack_i,
-    input wire              hc_intdis_i,
-    input wire              hc_capture_i,
-    input wire              hc_release_i,
-    input wire [NUM_WP-1:0] hc_hit_i,
-    input wire              hc_ext_hit_i,
-    input wire [ADDR_W-1:0] bs_addr_s1_i,
-    input wire [DATA_W-1:0] bs_data_s1_i,
-    input wire [CTRL_W-1:0] bs_ctrl_s1_i,
-    input wire [NUM_WP-1:0] bs_extern_s1_i,
-    input wire [      31:0] aux_rdata_i,
-    input wire [      31:0] dr_rdata_o,
-    input wire [       5:0] dr_ctrl_q_o,
-    input wire [       5:0] dr_ctrl_d_o,
-    input wire [NUM_WP-1:0] dr_wp_cause_clr_o,
-    input wire              dr_req_cause_clr_o,
-    input wire              dr_ext_cause_clr_o,
-    input wire [NUM_WP-1:0] dr_mon_clr_o,
-    input wire [NUM_WP-1:0] dr_wp_wr_en_o,
-    input wire              dr_mb_push_o,
-    input wire              dr_mb_pop_o,
-    input wire [       1:0] dr_mb_flag_clr_o,
-    input wire              dr_aux_valid_o,
-    input wire              dr_aux_write_o,
-    input wire [       7:0] dr_aux_addr_o,
-    input wire [      31:0] dr_aux_wdata_o,
+    input wire                 clk_i,
+    input wire                 rst_ni,
+    input wire                 ha_acc_valid_i,
+    input wire                 ha_acc_write_i,
+    input wire [          4:0] ha_acc_addr_i,
+    input wire [         31:0] ha_acc_wdata_i,
+    input wire                 js_len_err_i,
+    input wire                 js_overrun_i,
+    input wire                 sp_frame_err_i,
+    input wire                 ha_spi_refuse_i,
+    input wire [   NUM_WP-1:0] hc_wp_cause_i,
+    input wire                 hc_req_cause_i,
+    input wire                 hc_ext_cause_i,
+    input wire [   NUM_WP-1:0] hc_mon_event_i,
+    input wire                 hc_halted_i,
+    input wire                 hc_dbgack_i,
+    input wire                 hc_intdis_i,
+    input wire                 hc_capture_i,
+    input wire                 hc_release_i,
+    input wire [   NUM_WP-1:0] hc_hit_i,
+    input wire                 hc_ext_hit_i,
+    input wire [   ADDR_W-1:0] bs_addr_s1_i,
+    input wire [   DATA_W-1:0] bs_data_s1_i,
+    input wire [   CTRL_W-1:0] bs_ctrl_s1_i,
+    input wire [   NUM_WP-1:0] bs_extern_s1_i,
+    input wire [NUM_WP*32-1:0] wp_rdata_i,
+    input wire                 mb_h2c_full_i,
+    input wire                 mb_c2h_full_i,
+    input wire                 mb_h2c_overflow_i,
+    input wire                 mb_c2h_empty_read_i,
+    input wire [         31:0] mb_c2h_data_i,
+    input wire [         31:0] aux_rdata_i,
+    input wire [         31:0] dr_rdata_o,
+    input wire [          5:0] dr_ctrl_q_o,
+    input wire [          5:0] dr_ctrl_d_o,
+    input wire [   NUM_WP-1:0] dr_wp_cause_clr_o,
+    input wire                 dr_req_cause_clr_o,
+    input wire                 dr_ext_cause_clr_o,
+    input wire [   NUM_WP-1:0] dr_mon_clr_o,
+    input wire [   NUM_WP-1:0] dr_wp_wr_en_o,
+    input wire [          2:0] dr_wp_sel_o,
+    input wire [         31:0] dr_wp_wdata_o,
+    input wire                 dr_mb_push_o,
+    input wire                 dr_mb_pop_o,
+    input wire [         31:0] dr_mb_wdata_o,
+    input wire [          1:0] dr_mb_flag_clr_o,
+    input wire                 dr_aux_valid_o,
+    input wire                 dr_aux_write_o,
+    input wire [          7:0] dr_aux_addr_o,
+    input wire [         31:0] dr_aux_wdata_o,
     // Internal state of the register file
-    input wire [       3:0] dr_sticky_q,
-    input wire              dr_hit_valid_q,
-    input wire [CTRL_W-1:0] dr_hit_ctrl_q,
-    input wire [NUM_WP-1:0] dr_hit_extern_q,
-    input wire [NUM_WP-1:0] dr_hit_wp_q,
-    input wire [ADDR_W-1:0] dr_hit_addr_q,
-    input wire [DATA_W-1:0] dr_hit_data_q,
-    input wire              dr_hit_ext_q,
-    input wire [       7:0] dr_aux_index_q,
-    input wire              dr_aux_autoinc_q
+    input wire [          3:0] dr_sticky_q,
+    input wire                 dr_hit_valid_q,
+    input wire [   CTRL_W-1:0] dr_hit_ctrl_q,
+    input wire [   NUM_WP-1:0] dr_hit_extern_q,
+    input wire [   NUM_WP-1:0] dr_hit_wp_q,
+    input wire [   ADDR_W-1:0] dr_hit_addr_q,
+    input wire [   DATA_W-1:0] dr_hit_data_q,
+    input wire                 dr_hit_ext_q,
+    input wire [          7:0] dr_aux_index_q,
+    input wire                 dr_aux_autoinc_q
 );
   `include "imp_watch_defs.vh"
 
@@ -305,6 +318,67 @@ module iw_dbg_regs_chk #(
   a_ext_clr_from_cause :
   assert property (dr_ext_cause_clr_o == (chk_wr && ha_acc_addr_i == IW_ADDR_CAUSE &&
       ha_acc_wdata_i[IW_CAUSE_EXT]));
+
+  // The map's remaining strobes and reads, exactly: which watchpoint a write enables, its
+  // index and data, the W1C strobes of the halt cause and mailbox control, and the reads
+  // of the watchpoint, cause and mailbox registers.
+  wire [1:0] chk_wp_num = ha_acc_addr_i[4:3] - 2'd1;
+  wire [NUM_WP-1:0] chk_wp_onehot = chk_wr && chk_wp_addr ? NUM_WP'(1) << chk_wp_num : '0;
+  wire [127:0] chk_wp_rdata_all = 128'(wp_rdata_i);
+  wire chk_cause_wr = chk_wr && ha_acc_addr_i == IW_ADDR_CAUSE;
+  wire [2:0] chk_strobes = 3'(dr_wp_wr_en_o != '0) +
+      3'(dr_mb_push_o || dr_mb_pop_o || dr_mb_flag_clr_o != '0) + 3'(chk_any_cause_clr) +
+      3'(dr_ctrl_d_o != dr_ctrl_q_o) + 3'(dr_aux_valid_o);
+  wire [31:0] chk_cause = (32'(hc_mon_event_i) << IW_CAUSE_MON_LSB) |
+      (32'(hc_ext_cause_i) << IW_CAUSE_EXT) | (32'(hc_req_cause_i) << IW_CAUSE_REQ) |
+      (32'(hc_wp_cause_i) << IW_CAUSE_WP_LSB);
+  wire [31:0] chk_mbox_ctrl = {
+    28'd0, mb_c2h_empty_read_i, mb_h2c_overflow_i, mb_c2h_full_i, mb_h2c_full_i
+  };
+
+  a_one_unit_strobed :
+  assert property (chk_strobes <= 3'd1);
+
+  a_reserved_write_ignored :
+  assert property (chk_wr && chk_reserved |-> chk_strobes == 3'd0);
+
+  a_wp_write_target :
+  assert property (dr_wp_wr_en_o == chk_wp_onehot);
+
+  a_wp_sel :
+  assert property (chk_wp_addr |-> dr_wp_sel_o == ha_acc_addr_i[2:0]);
+
+  a_wp_wdata :
+  assert property (dr_wp_wr_en_o != '0 |-> dr_wp_wdata_o == ha_acc_wdata_i);
+
+  a_wp_read :
+  assert property (chk_rd && chk_wp_addr |-> dr_rdata_o == chk_wp_rdata_all[32*chk_wp_num+:32]);
+
+  a_mb_wdata :
+  assert property (dr_mb_push_o |-> dr_mb_wdata_o == ha_acc_wdata_i);
+
+  a_flag_clr_exact :
+  assert property (dr_mb_flag_clr_o == (chk_wr && ha_acc_addr_i == IW_ADDR_MBOX_CTRL ?
+      ha_acc_wdata_i[IW_MBOX_H2C_OVERFLOW+:2] : 2'd0));
+
+  a_wp_cause_clr_exact :
+  assert property (dr_wp_cause_clr_o == (chk_cause_wr ?
+      ha_acc_wdata_i[IW_CAUSE_WP_LSB+:NUM_WP] : '0));
+
+  a_req_cause_clr_exact :
+  assert property (dr_req_cause_clr_o == (chk_cause_wr && ha_acc_wdata_i[IW_CAUSE_REQ]));
+
+  a_mon_clr_exact :
+  assert property (dr_mon_clr_o == (chk_cause_wr ? ha_acc_wdata_i[IW_CAUSE_MON_LSB+:NUM_WP] : '0));
+
+  a_cause_read :
+  assert property (chk_rd && ha_acc_addr_i == IW_ADDR_CAUSE |-> dr_rdata_o == chk_cause);
+
+  a_mbox_ctrl_read :
+  assert property (chk_rd && ha_acc_addr_i == IW_ADDR_MBOX_CTRL |-> dr_rdata_o == chk_mbox_ctrl);
+
+  a_mbox_data_read :
+  assert property (chk_rd && ha_acc_addr_i == IW_ADDR_MBOX_DATA |-> dr_rdata_o == mb_c2h_data_i);
 
 endmodule
 
