@@ -141,6 +141,9 @@ module iw_halt_ctrl_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       1'b1 |=> $past(hc_release_o) == (!chk_halted && hc_mon_event_o == '0));
 
+  a_capture_not_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hc_capture_o && hc_release_o));
+
   // Release 2.0: trigger pulses, trigger-only fires, the external halt and the halt start.
   // trig_o is one clock for each fire taken, whatever its action, and nothing else.
   a_trig_per_fire :

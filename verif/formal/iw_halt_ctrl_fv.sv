@@ -207,8 +207,8 @@ module iw_halt_ctrl_fv #(
   // a_*_set_by_hit, a_req_set, a_req_rise_cause, a_trig_per_fire, a_ext_set,
   // a_ext_rise_cause, a_ext_no_spurious_clear, a_ext_clear), a_break_is_halted, a_freeze,
   // a_monitor_irq, a_dbgack, a_intdis, a_halt_rise, a_hit_recorded, a_ext_hit,
-  // a_capture_event, a_release, a_break_rise_cause, a_no_set_while_halted,
-  // a_no_fire_while_halted, a_trigger_only_no_cause.
+  // a_capture_event, a_release, a_capture_not_release, a_break_rise_cause,
+  // a_no_set_while_halted, a_no_fire_while_halted, a_trigger_only_no_cause.
   always @(*) begin
     if (fv_live) begin
       // The state against the shadow model.
@@ -232,6 +232,8 @@ module iw_halt_ctrl_fv #(
       fv_a_ext_hit : assert (hc_ext_hit_o == fv_ext_hit);
       fv_a_capture : assert (hc_capture_o == fv_capture);
       fv_a_release : assert (hc_release_o == fv_release);
+      // A capture event sets some cause, MON or EXT bit, so it never meets a release.
+      fv_a_capture_not_release : assert (!(hc_capture_o && hc_release_o));
       // The 1.0 properties, kept with the 2.0 causes: break_o rises only after a
       // halt-action fire, a DBGRQ landing or a sampled ext_halt_i; a halt-action fire
       // halts on the next clock with its cause bits (break latency 1).
