@@ -150,10 +150,12 @@ sta:
 
 # ---- formal --------------------------------------------------------------------------
 # SymbiYosys proofs of the units' key control properties: verif/formal/iw_UNIT.sby holds
-# a prove task (unbounded) and a cover task per unit, iw_tap_regs also a reach task.
+# a prove task (prove, or prove_* for each parameter set proved; unbounded) and cover
+# tasks (cover or cover_*) per unit, iw_tap_regs also a reach task.
 # verif/formal/run-formal fails unless every proof is PROVED and every cover or reach
 # target is reached; work folders and logs are in $(BUILD)/formal.
-FORMAL_UNITS := tap_fsm tap_regs jchan_tck jchan_sys host_arb halt_ctrl spi_port
+FORMAL_UNITS := tap_fsm tap_regs jchan_tck jchan_sys host_arb halt_ctrl spi_port wp_unit \
+                dbg_regs bus_sample
 
 .PHONY: formal
 formal:
