@@ -142,10 +142,23 @@ Known weaknesses
   access (specification, "Auxiliary register port"), not flops; ``aux_valid_o`` ends
   the worst pre-placement ``clk_i`` path of ``make sta`` (through the SPI commit and
   the arbiter). ``make pnr`` has not been run on the 2.0 RTL.
-- The formal wrapper of ``iw_halt_ctrl`` ties ACTION to 00, ``bs_ext_halt_s1_i`` and
-  the EXT clear to 0, so ``make formal`` proves the 1.0 protocol only; the 2.0 rules
-  of the unit (actions, EXT, trigger pulses, halt start) are checked by its bound
-  checker in simulation, where no test drives ``ext_halt_i`` yet.
+- ``make formal`` proves ``iw_wp_unit``, ``iw_halt_ctrl``, ``iw_dbg_regs`` and
+  ``iw_bus_sample`` one unit at a time, with the neighbours' signals free (RANGE,
+  CHAIN and the dependent's fire into a watchpoint; fires, ACTIONs and clears into the
+  halt control; the halt state into the register file). The units connected (the
+  RANGE ripple through NUM_WP watchpoints, a chain over three, a fire reaching the
+  capture) are not proved; they are checked only by the bound checkers in
+  simulation, where no test drives ``ext_halt_i`` or the 2.0 fields on purpose yet.
+- Left unproved where the specification says nothing: the watchpoint read data at
+  index 7 (the register file never selects it; the bound checker asserts 0), and the
+  hit capture address, data and control fields after a release clears VALID (the
+  wrapper compares them only from reset and from a load until the next release).
+  ``aux_write_o`` and ``aux_wdata_o`` at 0 between accesses is the arbiter's idle
+  value and is not proved (the register file's wrapper leaves the access free).
+- The ``iw_dbg_regs`` proof assumes that a capture event and a release never come on
+  one edge; ``iw_halt_ctrl`` proves that of its outputs (``fv_a_capture_not_release``).
+  With NUM_WP = 3 no address is reserved, so the reserved-address assertions hold
+  vacuously there and that task's cover list has no reserved read.
 - The gate-level reset bench does not check the reset values of ``trig_o`` and
   ``aux_valid_o``; they are left unconnected there.
 
@@ -161,8 +174,6 @@ Not yet built
 - sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
   not of the long random tests; its jtag decoder takes an extra bit from a scan that
   passes through Pause-DR, so that test does not pause.
-- ``make formal`` has no tasks for ``iw_spi_shift``, ``iw_dbg_regs``,
-  ``iw_wp_unit``, ``iw_bus_sample`` and ``iw_mailbox``; ``iw_halt_ctrl`` is proved at
-  NUM_WP=2 only.
+- ``make formal`` has no tasks for ``iw_spi_shift`` and ``iw_mailbox``.
 - ``make coverage``, ``make formal``, ``make mutants``, ``make sta`` and
   ``make pnr`` are not part of ``.ci/run``.

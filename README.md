@@ -62,7 +62,7 @@ These run outside `.ci/run`; each fails on any finding or on a report it can't r
 
 | target | what it does |
 |---|---|
-| `make formal` | SymbiYosys (`abc pdr`, unbounded) proves the key control properties of the TAP controller and registers, both halves of the request channel, the host arbiter, the halt control and the SPI port; each unit also has a cover task (`verif/formal/`) |
+| `make formal` | SymbiYosys (`abc pdr`, unbounded) proves the key control properties of the TAP controller and registers, both halves of the request channel, the host arbiter and the SPI port, and the release 2.0 rules of the watchpoint unit (match by every address mode with RANGE and CHAIN free, fire, pass counter, chain latch; default and narrow widths), the halt control (actions, `trig_o`, EXT, halt start, output relations, capture decodes; NUM_WP 1, 2 and 3), the register file (map, strobes, W1C and sticky rules, PASS, AUX_ADDR and AUX_DATA, identification; NUM_WP 1, 2 and 3, EXT_BSCAN 1, narrow widths) and the bus sample stage (valid and the sampled `ext_halt_i` reset to 0, every field one clock after its input); the first three against a shadow model written from the specification, each unit with its neighbours' signals free; every unit also has cover tasks (`verif/formal/`) |
 | `make coverage` | rebuilds every test with Verilator line coverage, runs every case, merges the data and reports line and branch coverage per RTL file against 90%, and the verification plan's cover points from the run logs (`scripts/coverage`, exclusions with reasons in `verif/coverage-waivers.txt`) |
 | `make sta` | Yosys maps the design to the ASAP7 cells of the stock OpenROAD flow (`FLOW_HOME`); OpenSTA checks it against `constraints/imp_watch.sdc` at the slow corner, before placement (data pins only: resets are unbuffered there) |
 | `make pnr` | the stock OpenROAD flow to detailed routing with `flow/config.mk`, then routing, router DRC and setup/hold slack at the WC and BC corners, and, in Icarus on the synthesized and routed netlists, a reset-from-X check and the worked example over the JTAG and SPI pins (`tests/gate/`) |
@@ -79,7 +79,7 @@ Each figure names the target that measured it; targets are the specification's.
 | DBGRQ to DBGACK | 4 clocks | worst 4 | `make test` (top_dbgrq) |
 | worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +447.4 ps | `make sta` |
 | RTL line / branch coverage | 90% / 90% | 100.0% (460/460) / 99.6% (228/229); 37 of 37 cover points | `make coverage` |
-| key control properties | proved | 7 units proved unbounded, every cover reached | `make formal` |
+| key control properties | proved | 10 units: 18 prove tasks proved unbounded, every cover of 16 cover tasks and the one reach target reached (35 tasks, 27 s wall at JOBS=3) | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4379 nets routed, 0 router DRC violations; setup +836.6 ps (WC) / +1028.9 ps (BC), hold +62.1 ps (WC) / +28.2 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 
