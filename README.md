@@ -79,7 +79,7 @@ Each figure names the target that measured it; targets are the specification's.
 | DBGRQ to DBGACK | 4 clocks | worst 4 | `make test` (top_dbgrq) |
 | worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +447.4 ps | `make sta` |
 | RTL line / branch coverage | 90% / 90% | 100.0% (460/460) / 99.6% (228/229); 37 of 37 cover points | `make coverage` |
-| key control properties | proved | 10 units: 18 prove tasks proved unbounded, every cover of 16 cover tasks and the one reach target reached (35 tasks, 27 s wall at JOBS=3) | `make formal` |
+| key control properties | proved | 10 units: 18 prove tasks proved unbounded, every cover of 16 cover tasks and the one reach target reached (35 tasks, 28 s wall at JOBS=3) | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4379 nets routed, 0 router DRC violations; setup +836.6 ps (WC) / +1028.9 ps (BC), hold +62.1 ps (WC) / +28.2 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 
