@@ -1,5 +1,5 @@
-// imp-watch bus sample checker: valid resets to 0, and every field follows its input
-// with one clock, bound into every iw_bus_sample.
+// imp-watch bus sample checker: valid and the sampled ext_halt_i reset to 0, and every
+// field follows its input with one clock, bound into every iw_bus_sample.
 module iw_bus_sample_chk #(
     parameter integer NUM_WP = 2,
     parameter integer ADDR_W = 32,
@@ -13,7 +13,9 @@ module iw_bus_sample_chk #(
     input wire [DATA_W-1:0] bus_data_i,
     input wire [CTRL_W-1:0] bus_ctrl_i,
     input wire [NUM_WP-1:0] bus_extern_i,
+    input wire              ext_halt_i,
     input wire              bs_valid_s1_o,
+    input wire              bs_ext_halt_s1_o,
     input wire [ADDR_W-1:0] bs_addr_s1_o,
     input wire [DATA_W-1:0] bs_data_s1_o,
     input wire [CTRL_W-1:0] bs_ctrl_s1_o,
@@ -35,16 +37,22 @@ module iw_bus_sample_chk #(
     end
   end
 
-  // valid is 0 after an edge that finds rst_ni low. (Checked on the next edge: a flop
+  // valid and the sampled ext_halt_i are 0 after an edge that finds rst_ni low. (Checked on the next edge: a flop
   // whose reset has been low since time 0 holds its random initial value in simulation
   // until its first clock edge, as no reset edge ever came.)
   a_valid_reset :
-  assert property (!rst_ni |=> !bs_valid_s1_o);
+  assert property (!rst_ni |=> !bs_valid_s1_o && !bs_ext_halt_s1_o);
 
   // Out of reset, valid is the input at the previous edge.
   a_valid_follows :
   assert property (disable iff (!rst_ni || !chk_started_q) 1'b1 |=> bs_valid_s1_o == $past(
       bus_valid_i
+  ));
+
+  // ext_halt_i is registered on the same edge as the bus cycle.
+  a_ext_halt_follows :
+  assert property (disable iff (!rst_ni || !chk_started_q) 1'b1 |=> bs_ext_halt_s1_o == $past(
+      ext_halt_i
   ));
 
   // The data fields have no reset: each is its input at the previous edge (checked out

@@ -1,23 +1,31 @@
-# iw_bus_sample at the default widths and at narrow ones (ADDR_W 12, DATA_W 7): unbounded
-# proof (abc pdr, every failing assertion reported) and reachability of its covers.
+# iw_bus_sample (release 2.0) at the default parameters and at NUM_WP 3, ADDR_W 12,
+# DATA_W 7: unbounded proofs (abc pdr, every failing assertion reported) and
+# reachability of the covers.
 [tasks]
-prove: prove wide
-cover: cover wide
-prove_narrow: prove narrow
-cover_narrow: cover narrow
+prove_default
+prove_narrow
+cover_default
+cover_narrow
 
 [options]
-prove: mode prove
-cover: mode cover
-cover: depth 8
+prove_default: mode prove
+prove_narrow: mode prove
+cover_default: mode cover
+cover_default: depth 6
+cover_narrow: mode cover
+cover_narrow: depth 6
 
 [engines]
-prove: abc --keep-going pdr
-cover: smtbmc yices
+prove_default: abc --keep-going pdr
+prove_narrow: abc --keep-going pdr
+cover_default: smtbmc yices
+cover_narrow: smtbmc yices
 
 [script]
-wide: read_slang --std 1800-2017 -I . iw_bus_sample.v iw_bus_sample_fv.sv --top iw_bus_sample_fv
-narrow: read_slang --std 1800-2017 -I . -G ADDR_W=12 -G DATA_W=7 iw_bus_sample.v iw_bus_sample_fv.sv --top iw_bus_sample_fv
+prove_default: read_slang --std 1800-2017 -I . iw_bus_sample.v iw_bus_sample_fv.sv --top iw_bus_sample_fv
+cover_default: read_slang --std 1800-2017 -I . iw_bus_sample.v iw_bus_sample_fv.sv --top iw_bus_sample_fv
+prove_narrow: read_slang --std 1800-2017 -I . -G NUM_WP=3 -G ADDR_W=12 -G DATA_W=7 iw_bus_sample.v iw_bus_sample_fv.sv --top iw_bus_sample_fv
+cover_narrow: read_slang --std 1800-2017 -I . -G NUM_WP=3 -G ADDR_W=12 -G DATA_W=7 iw_bus_sample.v iw_bus_sample_fv.sv --top iw_bus_sample_fv
 prep -top iw_bus_sample_fv
 
 [files]

@@ -68,7 +68,7 @@ run outside `.ci/run`.
 
 | target | what it does |
 |---|---|
-| `make formal` | SymbiYosys (`abc pdr`, unbounded) proves the key control properties of every unit but the synchronizer and reset wrappers: the TAP controller and registers, both halves of the request channel, the host arbiter, the SPI shifter and port, the register file and the halt control (each at NUM_WP 1, 2 and 3), the watchpoint unit and the bus sample stage (each at two sets of widths), and the mailbox; each proof has a cover task (`verif/formal/`). The SPI shifter's proof assumes no SCLK edge while CS_n is high (the master's promise); its checker sees such edges in simulation |
+| `make formal` | SymbiYosys (`abc pdr`, unbounded) proves the key control properties of every unit but the synchronizer and reset wrappers: the TAP controller and registers, both halves of the request channel, the host arbiter, the SPI shifter and port, the mailbox, and the release 2.0 rules of the watchpoint unit (match by every address mode with RANGE and CHAIN free, fire, pass counter, chain latch; default and narrow widths), the halt control (actions, `trig_o`, EXT, halt start, output relations, capture decodes; NUM_WP 1, 2 and 3), the register file (map, strobes, W1C and sticky rules, PASS, AUX_ADDR and AUX_DATA, identification; NUM_WP 1, 2 and 3, EXT_BSCAN 1, narrow widths) and the bus sample stage; each unit with its neighbours' signals free; every unit also has cover tasks (`verif/formal/`). The SPI shifter's proof assumes no SCLK edge while CS_n is high (the master's promise); its checker sees such edges in simulation |
 | `make coverage` | rebuilds every test with Verilator line coverage, runs every case, merges the data and reports line and branch coverage per RTL file against 90%, and the verification plan's cover points from the run logs (`scripts/coverage`, exclusions with reasons in `verif/coverage-waivers.txt`) |
 | `make mutants` | the 30 deliberate one-line faults of `verif/mutants.tsv` (drawn once with `shuf` across the units, half in control logic), each applied to its own copy of the tree and run against its named test; an unmutated copy runs every named run; fails on a build error, a time-out, a table that no longer matches the RTL, or a survivor without a new check, an eqy proof of equivalence or a waiver (at most two) |
 | `make sta` | Yosys maps the design to the ASAP7 cells of the stock OpenROAD flow (`FLOW_HOME`); OpenSTA checks it against `constraints/imp_watch.sdc` at the slow corner, before placement (data pins only: resets are unbuffered there) |
