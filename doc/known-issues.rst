@@ -62,21 +62,6 @@ Known weaknesses
   and at ADDR_W = 12, DATA_W = 7, and ``iw_dbg_regs`` at the default widths only;
   CTRL_W is 5 in every task (the watchpoint wrapper compares C[4:0]).
 
-- Mutant m30 of ``verif/mutants.tsv`` (the arbiter's idle write-data default) was
-  proved equivalent at the top-level pins by eqy for the default parameters only;
-  at the arbiter's own ports the idle value differs. In 2.0 the arbitrated write data
-  reaches ``aux_wdata_o`` without a valid gate (with the gate, ``make sta`` on an
-  uncommitted variant reported -105.2 ps at ``aux_wdata_o[0]`` before placement), so
-  m30 is no longer equivalent at the pins and ``make mutants`` reports it SURVIVED.
-  The specification now fixes ``aux_wdata_o`` and ``aux_write_o`` at 0 between
-  accesses; the top-level harness and the system-side test check that before every
-  edge, but the row still names ``host_arb/seed1`` and "equivalent (eqy)".
-- ``make mutants`` on the 2.0 RTL, run before the 2.0 reference model: 30 rows, 19
-  KILLED, 10 INVALID, 1 SURVIVED (m30, above). The INVALID rows (m04, m10, m13, m14,
-  m15, m16, m18, m21, m24, m25) named runs that then failed against the 1.0 model, so
-  the unmutated copy did not pass them; those runs pass with the 2.0 model, and
-  ``make mutants`` has not been run again since.
-
 - ``aux_valid_o``, ``aux_write_o`` and ``aux_wdata_o`` are decodes of the arbitrated
   access (specification, "Auxiliary register port"), not flops; ``aux_valid_o`` ends
   the worst pre-placement ``clk_i`` path of ``make sta`` (through the SPI commit and
