@@ -95,9 +95,6 @@ Not yet built
 
 - The external boundary-scan port is not built: EXT_BSCAN only sets identification
   bit 16.
-- ``make coverage`` has not been run on the 2.0 tests: the plan's 2.0 cover points
-  are printed by the tests (``INFO cover NAME=N``) and read by ``scripts/coverage``,
-  but no line or branch figure exists for the 2.0 RTL.
 
 - sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
   not of the long random tests; its jtag decoder takes an extra bit from a scan that
