@@ -155,9 +155,6 @@ Not yet built
 - ``elab-imp_bscan`` elaborates the default configuration only; the second
   configuration of ``lint-imp_bscan`` (vector parameters) is linted but not
   elaborated, as the elab rule's argument list cannot carry its quoted values.
-- ``make coverage`` has not been run on the 2.0 tests: the plan's 2.0 cover points
-  are printed by the tests (``INFO cover NAME=N``) and read by ``scripts/coverage``,
-  but no line or branch figure exists for the 2.0 RTL.
 - sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
   not of the long random tests; its jtag decoder takes an extra bit from a scan that
   passes through Pause-DR, so that test does not pause.
