@@ -52,15 +52,9 @@ $(eval $(call ELAB_template,elab-imp_bscan_chain,imp_bscan_chain,rtl/imp_bscan.f
 # configuration, TCK only.
 $(eval $(call STA_template,sta-imp_bscan,imp_bscan,rtl/imp_bscan.f,,constraints/imp_bscan.sdc,tck_i,$(BUILD)/sta-imp_bscan,))
 
-# Place and route in the stock flow (flow/imp_bscan/config.mk) and its checks. The gate
-# benches are tests/gate/tb_gate_imp_bscan_*.v; where none exists, pnr-imp_bscan-gate
-# runs no gate-level simulation and says so.
-IB_GATE_BENCHES := $(wildcard tests/gate/tb_gate_imp_bscan_*.v)
+# Place and route in the stock flow (flow/imp_bscan/config.mk) and its checks; in Icarus on
+# the synthesized and routed netlists, the reset check from X (power-on reset ANDed with
+# TRST_n) and the top-level EXTEST sequence over the JTAG pins.
+IB_GATE_BENCHES := tests/gate/tb_gate_imp_bscan_reset.v tests/gate/tb_gate_imp_bscan_extest.v
 $(eval $(call PNR_template,pnr-imp_bscan,flow/imp_bscan/config.mk,imp_bscan,tck_i 20000,\
   $(IB_GATE_BENCHES),,$(BUILD)/pnr-imp_bscan))
-ifeq ($(IB_GATE_BENCHES),)
-pnr-imp_bscan-gate: pnr-imp_bscan-no-gate-bench
-.PHONY: pnr-imp_bscan-no-gate-bench
-pnr-imp_bscan-no-gate-bench:
-	@echo "pnr: imp_bscan: no gate-level bench (tests/gate/tb_gate_imp_bscan_*.v): not run"
-endif
