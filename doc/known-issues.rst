@@ -95,6 +95,21 @@ Known weaknesses
   NUM_WP = 2 only; the other configurations run standalone (``top_bscan_alt``,
   ``bscan_chain_alt``, ``top_bscan_min``, ``top_bscan_wide``). The BSDL test covers
   the default configuration, the only one the BSDL file describes.
+- The imp_bscan gate-level benches (``tests/gate/tb_gate_imp_bscan_*.v``, run by
+  ``make pnr-imp_bscan``) simulate the netlists in Icarus without timing: the cell
+  models' path delays are 0 and Icarus does not run their timing checks, so they check
+  function and reset, not timing (``make pnr-imp_bscan`` checks slack). They cover the
+  default configuration only, compare ``tdo_o`` in the scans' shifted bits only, and
+  compare the outputs a settling time after each TCK edge and each input change, not in
+  between. The reset bench does not check the outputs before the first ``trst_ni``
+  pulse, where the specification leaves them unknown ("Resets").
+- Found by a probe, not by a target: with the ``trst_ni`` connection of one flop of the
+  synthesized imp_bscan netlist tied inactive at a time (84 flops), the two gate-level
+  benches fail for 20 (TAP Test-Logic-Reset bit, IR, mode flops, update stage, TDO and
+  ``tdo_oe_o`` flops) and pass for 64: the shift stages of the boundary register, IR,
+  BYPASS and IDCODE (each reloaded by its Capture state before it is shifted out) and
+  the TAP controller's other state bits (no bench asserts ``trst_ni`` in each state and
+  leaves with TMS low). The probe edited copies of the netlist and is not kept.
 - No test builds imp_bscan with an illegal parameter value to see elaboration stop
   (``ib_unsupported_parameter``).
 - The cell unit test (``bscan_cells``) drives one decode per TCK period, as a TAP
@@ -110,8 +125,6 @@ Not yet built
   only (its file and plan lists, read, not run): imp_bscan's RTL coverage is not
   measured, and the cover points of the boundary-scan plan are checked inside the
   imp_bscan tests (``top_bscan``, ``top_bscan_alt``, ``bscan_bsdl``), not by a target.
-- ``pnr-imp_bscan`` runs no gate-level bench: there is no
-  ``tests/gate/tb_gate_imp_bscan_*.v`` yet, and the target prints so.
 - ``elab-imp_bscan`` elaborates the default configuration only; the second
   configuration of ``lint-imp_bscan`` (vector parameters) is linted but not
   elaborated, as the elab rule's argument list cannot carry its quoted values.

@@ -1,7 +1,8 @@
 // Gate-level top-level test of imp_bscan over its JTAG pins: IDCODE, SAMPLE/PRELOAD of a
-// pattern, EXTEST driving it and capturing pins set by the bench, CLAMP, HIGHZ and
-// Test-Logic-Reset by TMS. Expected values come from the specification's default chain
-// order and safe values (the BSDL boundary register) and a TAP model written from it.
+// pattern, EXTEST driving it and capturing pins set by the bench, CLAMP, HIGHZ, and the
+// safe values of Test-Logic-Reset by TMS and of trst_ni. Expected values come from the
+// specification's default chain order and safe values, as the BSDL boundary register
+// lists them, and a TAP model written from the specification.
 `timescale 1ns / 1ps
 module tb_gate_imp_bscan_extest;
   // TCK at 50 MHz; TMS, TDI and the bench's pins change well away from TCK edges, and the
@@ -34,6 +35,8 @@ module tb_gate_imp_bscan_extest;
   localparam [3:0] IE_IR_CLAMP = 4'b0101;
   localparam [3:0] IE_IR_HIGHZ = 4'b0111;
   localparam [3:0] IE_IR_IDCODE = 4'b1110;
+  // An unassigned opcode (BYPASS), every bit the complement of IDCODE's.
+  localparam [3:0] IE_IR_UNASSIGNED = 4'b0001;
   // Pin modes ("Pin muxes").
   localparam [1:0] IE_MODE_FUNCTION = 2'd0;
   localparam [1:0] IE_MODE_EXTEST = 2'd1;
@@ -63,6 +66,8 @@ module tb_gate_imp_bscan_extest;
   localparam [IE_L-1:0] IE_PATTERN_SCAN1 = 13'b0010_1001_0110_0;
   // EXTEST scan 2: every enable 1; outputs 1,0,0,1; bidirectional pins driven 0 and 1.
   localparam [IE_L-1:0] IE_PATTERN_SCAN2 = 13'b0101_0111_1001_1;
+  // Every cell with an update stage at the complement of its safe value.
+  localparam [IE_L-1:0] IE_PATTERN_NOT_SAFE = 13'h01B5;
   // BYPASS scans: eight bits in, expected out as captured 0 followed by the bits delayed.
   localparam [7:0] IE_BYPASS_IN = 8'b1011_0011;
 
@@ -349,9 +354,12 @@ module tb_gate_imp_bscan_extest;
   end
 
   // ---- JTAG pin sequences ----
+  // TCK can be stopped low: it toggles only while its run flag is set.
+  reg ie_tck_run;
   initial begin
-    tck_i = 1'b0;
-    forever #(IE_TCK_HALF) tck_i = ~tck_i;
+    tck_i      = 1'b0;
+    ie_tck_run = 1'b1;
+    forever #(IE_TCK_HALF) if (ie_tck_run) tck_i = ~tck_i;
   end
 
   initial begin
@@ -571,6 +579,32 @@ module tb_gate_imp_bscan_extest;
     for (step = 0; step < 5; step = step + 1) begin
       ie_tck_step(1'b1, 1'b0);
     end
+    ie_expect_pins("pins in function after the TMS reset", IE_MODE_FUNCTION, IE_SAFE_VALUE);
+    ie_tck_step(1'b0, 1'b0);
+
+    // trst_ni alone sets IDCODE and loads the safe values: PRELOAD of their complement, an
+    // opcode that is IDCODE's complement, TCK stopped low, trst_ni pulsed, TCK restarted
+    // with TMS low, so the TAP leaves Test-Logic-Reset on its first rising edge with no
+    // falling edge there; a DR scan reads IDCODE, then EXTEST drives the safe values.
+    ie_load_ir(IE_IR_SAMPLE);
+    ie_dr_scan(IE_L, {51'h0, IE_PATTERN_NOT_SAFE}, ie_captured);
+    ie_load_ir(IE_IR_UNASSIGNED);
+    ie_expect_bypass("BYPASS path of an unassigned opcode");
+    @(negedge tck_i);
+    ie_tck_run = 1'b0;
+    #(1.5 * IE_TCK_HALF);
+    trst_ni = 1'b0;
+    #(2.0 * IE_TCK_HALF);
+    trst_ni = 1'b1;
+    #(1.0 * IE_TCK_HALF);
+    ie_tck_run = 1'b1;
+    ie_dr_scan(32, 64'h0, ie_captured);
+    ie_expect("IDCODE after trst_ni alone", {32'h0, ie_captured[31:0]}, {32'h0, IE_IDCODE});
+    ie_load_ir(IE_IR_EXTEST);
+    ie_expect_pins("EXTEST pins from the safe values of trst_ni", IE_MODE_EXTEST, IE_SAFE_VALUE);
+    for (step = 0; step < 5; step = step + 1) begin
+      ie_tck_step(1'b1, 1'b0);
+    end
     ie_expect_pins("pins in function after the last reset", IE_MODE_FUNCTION, IE_SAFE_VALUE);
     repeat (2) @(negedge tck_i);
 
@@ -580,7 +614,8 @@ module tb_gate_imp_bscan_extest;
     end
     if (ie_errors == 0 && ie_pin_errors == 0) begin
       $display("PASS gate_imp_bscan_extest: %0s; %0d checks, %0d output samples against the model",
-               "IDCODE, SAMPLE/PRELOAD, EXTEST, CLAMP, HIGHZ, TMS reset", ie_checks, ie_pin_checks);
+               "IDCODE, SAMPLE/PRELOAD, EXTEST, CLAMP, HIGHZ, safe values of TMS reset and trst_ni",
+               ie_checks, ie_pin_checks);
     end else begin
       $display("FAIL gate_imp_bscan_extest: %0d of %0d checks and %0d of %0d output samples wrong",
                ie_errors, ie_checks, ie_pin_errors, ie_pin_checks);

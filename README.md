@@ -74,7 +74,7 @@ run outside `.ci/run`.
 | `make sta` | Yosys maps the design to the ASAP7 cells of the stock OpenROAD flow (`FLOW_HOME`); OpenSTA checks it against `constraints/imp_watch.sdc` at the slow corner, before placement (data pins only: resets are unbuffered there) |
 | `make pnr` | the stock OpenROAD flow to detailed routing with `flow/config.mk`, then routing, router DRC and setup/hold slack at the WC and BC corners, and, in Icarus on the synthesized and routed netlists, a reset-from-X check (scan test mode, with `rst_ni` pulsed with no clock edge, and function) and the worked example over the JTAG and SPI pins (`tests/gate/`) |
 | `make sta-imp_bscan` | the same for the boundary-scan block imp_bscan (default configuration) against `constraints/imp_bscan.sdc` |
-| `make pnr-imp_bscan` | the stock OpenROAD flow for imp_bscan with `flow/imp_bscan/config.mk`, and the same routing, DRC and slack checks; no gate-level bench exists for it yet (the target says so) |
+| `make pnr-imp_bscan` | the stock OpenROAD flow for imp_bscan with `flow/imp_bscan/config.mk`, the same routing, DRC and slack checks, and, in Icarus on the synthesized and routed netlists, a reset-from-X check (`trst_ni` from a power-on reset ANDed with TRST_n; with TCK running and stopped) and an EXTEST sequence over the JTAG pins (IDCODE, SAMPLE/PRELOAD, EXTEST, CLAMP, HIGHZ, the safe values of a reset by TMS and of `trst_ni` alone) against a TAP model written from the specification (`tests/gate/`) |
 
 ## Release 1.0
 
@@ -111,7 +111,7 @@ Each figure names the target that measured it; targets are the specification's.
 | RTL line / branch coverage | 90% / 90% | 100.0% (461/461) / 100.0% (228/228); 38 of 38 cover points | `make coverage` |
 | key control properties | proved | 12 units proved unbounded (18 prove tasks), every cover reached (18 cover tasks, 1 reach task) | `make formal` |
 | imp_bscan worst setup slack, tck_i 20000 ps, slow corner, before placement | >= 0 | +123.9 ps (functional pin path, 200 ps bound) | `make sta-imp_bscan` |
-| imp_bscan place and route, ASAP7, default configuration | all nets routed, 0 DRC, no negative slack | 502 nets routed, 0 router DRC violations; setup +75.0 ps (WC) / +143.4 ps (BC), hold +79.2 ps (WC) / +36.3 ps (BC); no gate-level bench | `make pnr-imp_bscan` |
+| imp_bscan place and route, ASAP7, default configuration | all nets routed, 0 DRC, no negative slack | 502 nets routed, 0 router DRC violations; setup +75.0 ps (WC) / +143.4 ps (BC), hold +79.2 ps (WC) / +36.3 ps (BC); the reset bench (from X, power-on reset and TRST_n) and the EXTEST bench pass on the synthesized and routed netlists | `make pnr-imp_bscan` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4718 nets routed, 0 router DRC violations; setup +811.1 ps (WC) / +1018.7 ps (BC), hold +62.3 ps (WC) / +28.6 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 
