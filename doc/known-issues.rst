@@ -65,7 +65,7 @@ Known weaknesses
 - ``aux_valid_o``, ``aux_write_o`` and ``aux_wdata_o`` are decodes of the arbitrated
   access (specification, "Auxiliary register port"), not flops; ``aux_valid_o`` ends
   the worst pre-placement ``clk_i`` path of ``make sta`` (through the SPI commit and
-  the arbiter). ``make pnr`` has not been run on the 2.0 RTL.
+  the arbiter), and of ``make pnr`` at both corners.
 - ``make formal`` proves ``iw_wp_unit``, ``iw_halt_ctrl``, ``iw_dbg_regs`` and
   ``iw_bus_sample`` one unit at a time, with the neighbours' signals free (RANGE,
   CHAIN and the dependent's fire into a watchpoint; fires, ACTIONs and clears into the
@@ -107,13 +107,6 @@ Known weaknesses
   missed the RANGE value 1 and CHAIN checks on some seeds (no output mismatch in
   those runs).
 
-- ``make pnr`` of imp-watch (EXT_BSCAN = 0, the default) will list the nine external
-  boundary-scan outputs (``bscan_select_o`` to ``bscan_highz_o``), tied 0 without the
-  port, as outputs without a timed path, and fail. Found by a probe: the same query as
-  ``flow/pnr_check.tcl`` on the netlist of ``make sta`` finds these nine untimed at
-  EXT_BSCAN = 0 and none at EXT_BSCAN = 1. ``make pnr`` itself was not run. Either
-  the flow runs imp-watch with EXT_BSCAN = 1, or the check learns tied outputs; neither
-  is chosen yet.
 - ``rtl/iw_tap_regs.v``: the TDO arm of the external boundary register is never
   reached, as no test builds imp-watch with EXT_BSCAN = 1 yet; ``make coverage``
   counts it as missed, not waived.

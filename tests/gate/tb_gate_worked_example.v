@@ -31,10 +31,11 @@ module tb_gate_worked_example;
   // Control reads back 0x37: SBZ (bit 3) always reads 0.
   localparam [37:0] GW_READY_CONTROL = {1'b1, 5'h00, 32'h00000037};
   // SPI frames {2'b00, write, address[4:0], data[31:0]}; responses {BUSY, ERROR, DONE,
-  // address, data}. Identification: version 0x01 in bits 7:0, NUM_WP = 2 in bits 11:8.
+  // address, data}. Identification: version 0x02 in bits 7:0, NUM_WP = 2 in bits 11:8,
+  // EXT_BSCAN = 0 in bit 16.
   localparam [39:0] GW_SPI_READ_ID = {2'b00, 1'b0, 5'h1F, 32'h00000000};
   localparam [39:0] GW_SPI_FIRST_RESPONSE = 40'h0;
-  localparam [39:0] GW_SPI_ID_RESPONSE = {3'b001, 5'h1F, 32'h00000201};
+  localparam [39:0] GW_SPI_ID_RESPONSE = {3'b001, 5'h1F, 32'h00000202};
 
   reg         clk_i;
   reg         rst_ni;
