@@ -249,7 +249,7 @@ register       length capture                  Update-DR
 select         4      0b1000                   count 4: load (falling edge); other count:
                                                unchanged, JTAG length event
 debug chain    38     READY, address echo,     count 38: launch a request (falling edge, see
-(INTEST, sel 2)       read data                below); other count: dropped, JTAG length event
+(INTEST sel 2)        read data                below); other count: dropped, JTAG length event
 one-bit chain  1      0                        none (INTEST with any other select value)
 IDCODE         32     IDCODE_VALUE             none
 BYPASS         1      0                        none
