@@ -34,10 +34,6 @@ $(foreach t,$(TESTS),$(eval $(call TEST_template,$(t))))
 
 TEST_BINS := $(foreach t,$(TESTS),$(BUILD)/tests/$(t)/Vtb)
 
-# Companion blocks: each mk/BLOCK.mk adds its block's lint and elab rules as
-# prerequisites of lint and elab, and its own sta and pnr targets.
-include $(sort $(wildcard mk/*.mk))
-
 # A test that fails to build still counts as failed: run-cases reports it.
 test:
 	@$(MAKE) -k -j$(JOBS) $(TEST_BINS) || true
@@ -139,3 +135,8 @@ mutants:
 
 # Place and route (outside CI): the stock OpenROAD flow and its checks.
 include flow/pnr.mk
+
+# Companion blocks: each mk/BLOCK.mk adds its block's lint and elab rules as
+# prerequisites of lint and elab, and its own sta and pnr targets. Included last, so
+# that the elab, sta and pnr templates above are defined when a block calls them.
+include $(sort $(wildcard mk/*.mk))
