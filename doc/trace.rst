@@ -136,7 +136,8 @@ WP0..WP2 (``trig_wp_i``), PIN (``trig_pin_i`` after its synchronizer) and the
 software trigger (CONTROL.TRIG). A source's edge is its value at edge T being 1
 and its value at T-1 being 0; the detectors run whatever the state, so a level
 already high at ARM gives no trigger until it has fallen and risen again, and
-pulses on consecutive clocks make one edge. Slot T has a trigger when any
+pulses on consecutive clocks make one edge; after reset every source's previous
+value counts as 0. Slot T has a trigger when any
 source enabled in TRIG_SEL has an edge at T, or a CONTROL write with TRIG (and
 no ARM, STOP or REARM) landed at T.
 
@@ -259,7 +260,10 @@ One access per clock on ``reg_valid_i``; a write lands on the rising edge that
 ends its cycle (the *access edge*). A read returns the register as it stands
 before the access edge: ``reg_rdata_o`` is a combinational mux of flops
 selected by ``reg_addr_i``, 0 unless ``reg_valid_i = 1`` and ``reg_write_i =
-0``, sampled by the host on the access edge (zero wait states). A read's side
+0``, sampled by the host on the access edge (zero wait states). The path from
+``reg_addr_i`` to ``reg_rdata_o`` is therefore combinational; the constraints
+give it half a clock period, a quarter each to the host's flops on either side.
+A read's side
 effect (the data window's pop) happens on the access edge. Reserved addresses
 and bits read 0 and ignore writes; writes to read-only registers are ignored.
 W1C: writing 1 clears a bit, an event on the same edge wins.
@@ -320,7 +324,7 @@ bit   name    action (see `Capture step`_)
 0x01 CONFIG (reset 0): bits 3:0 SEG_LOG2, bit 8 RING (1: closing a segment
 reopens the oldest; 0: capture stops when every segment is closed).
 
-0x02 STATUS (reset 0):
+0x02 STATUS (reset 0x0000_0040: RD_END, as no segment is closed):
 
 ======= ========= =================================================================
 bits    name      meaning
@@ -387,26 +391,30 @@ read, W = 1         returns A of the held entry; W = 2
 read, W = 2         returns D of the held entry; W = 0; HELD = 0; INDEX = INDEX + 1
 =================== =====================================================================
 
-HELD is also cleared at every edge where the pointer's segment is not closed
-(ARM, a RING reopen); an entry whose word 0 was read before that still returns
-its own A and D in words 1 and 2. READY and END follow the table one clock
-late: a table change in the step at edge X (a close, a reopen, an ARM's clear)
-shows in READY and END from access edge X+2, one access after the table itself
-shows it. An entry fetched is never one written after its segment was
-reopened: data returning for a segment that is no longer closed is dropped.
+A capture step at edge X that changes the table entry of the pointer's segment
+(ARM's clear, an open, a close) clears HELD at edge X+1 and drops a fetch in
+flight on that edge; an entry whose word 0 was read before that still returns its
+own A and D in words 1 and 2. READY and END follow the table one clock late: such
+a change shows in READY and END from access edge X+2, one access after the table
+itself shows it. An entry fetched is never one written after its segment was
+reopened.
 
-Prefetch: whenever HELD = 0 and END = 0 the window fetches entry INDEX of
-segment SEG. The one RAM port goes to the capture's write whenever the capture
-step stores a slot; a read takes only a clock with no write, so a read never
-delays a write. After a pointer change at access edge E (an RD_PTR write or a
-word-2 pop):
+Prefetch: whenever HELD = 0, END = 0 and W = 0 the window fetches entry INDEX
+of segment SEG. The one RAM port goes to the capture's write whenever the
+capture step stores a slot; a read takes only a clock with no write, so a read
+never delays a write. After a pointer change at access edge E (an RD_PTR write
+or a word-2 pop):
 
 * access edge E+1: READY = 0, END = 0 (not yet evaluated);
 * from E+2: END is valid;
 * the read enters the RAM input flops on the first edge F >= E+2 at which no
-  write enters them, the RAM reads at F+1, HELD is set at F+2;
+  write enters them and whose previous edge did not change the table entry of
+  segment SEG; the RAM reads at F+1, HELD is set at F+2;
 * READY reads 1 from access edge F+3: E+5 at the earliest, when no slot is
   stored from edge E+2 on.
+
+When END clears because the segment closed in the step at edge X, the first
+possible F is X+2.
 
 While the capture stores a slot on every clock (qualifier ALL and the bus valid
 on every clock) no read can be served and READY stays 0 with END = 0: the host
@@ -484,18 +492,51 @@ Module names carry the prefix ``it_`` (top ``imp_trace``), signal names the
 unit's prefix; suffixes as in imp-watch (``_q`` flop, ``_d`` next value,
 ``_s1`` sample stage). Each unit includes ``imp_trace_defs.vh``.
 
-=============== ==================================================================
-unit            role
-=============== ==================================================================
-imp_trace       top: reset synchronizer, units, RAM
-it_bus_sample   s1 of valid, A, D, C
-it_trig         PIN synchronizer (``iw_sync``), edge detectors, select
-it_regs         register file, read mux, command strobes, STATUS stickies
-it_capture      qualifier, timestamp, segment FSM, write offset, segment table
-it_readout      read pointer, END, address of entry INDEX, window (HELD, W)
-it_ram_arb      RAM input flops (write wins, read on a free clock), output flop
-it_ram_1p       one-port RAM wrapper: behavioural model or the macros
-=============== ==================================================================
+imp_trace #(DEPTH, SEG_MAX, TS_W)
+   the ports of `Top-level ports`_: reset synchronizer (``iw_rst_sync``), the
+   units below and the RAM. Parameters outside their legal values stop
+   elaboration.
+
+it_bus_sample
+   in: ``clk_i``, ``rst_ni``, ``bus_valid_i``, ``bus_addr_i``, ``bus_data_i``,
+   ``bus_ctrl_i``. out: ``bs_valid_s1_o`` (reset 0), ``bs_addr_s1_o``,
+   ``bs_data_s1_o``, ``bs_ctrl_s1_o`` (no reset).
+
+it_trig
+   in: ``clk_i``, ``rst_ni``, ``trig_break_i``, ``trig_wp_i[2:0]``,
+   ``trig_pin_i`` (through ``iw_sync``), ``rg_trig_sel_i[4:0]``. out:
+   ``tg_rise_o[4:0]`` (each source's edge at this slot), ``tg_trigger_o`` (an
+   enabled one).
+
+it_regs #(DEPTH, SEG_MAX, TS_W)
+   the register port; the capture state, events and table; the window. out: the
+   configuration, qualifier and trigger select registers; ``rg_arm_wr_o`` (an
+   ARM written on this edge: the capture checks the configuration and copies it
+   on that edge, its step being the next), ``rg_cmd_stop_o``,
+   ``rg_cmd_rearm_o``, ``rg_cmd_trig_o`` (flops, one clock, for the step of the
+   slot sampled on the access edge), ``rg_ptr_wr_o``, ``rg_ptr_seg_o``,
+   ``rg_ptr_index_o``, ``rg_pop_o`` (on the access edge).
+
+it_capture #(DEPTH, SEG_MAX, TS_W, AW, ENTRY_W)
+   the capture step. out: ``cp_wr_o``, ``cp_wr_addr_o``, ``cp_wr_data_o`` (the
+   step's store, into the RAM input flops on this edge), ``cp_state_o``,
+   ``cp_cur_seg_o``, ``cp_cfg_err_o``, ``cp_missed_o`` (events of this edge),
+   ``cp_wk_seg_log2_o``, the table ``cp_tb_*_o`` (fields 0 while a segment is
+   not closed) and ``cp_tb_touch_o`` (flop: the previous step changed that
+   entry).
+
+it_readout #(SEG_MAX, TS_W, AW, ENTRY_W)
+   the read pointer, END, the entry's address (a flop), the window (HELD, W, the
+   RAM output flop). out: ``ro_rd_req_o``, ``ro_rd_addr_o``, ``ro_ready_o``,
+   ``ro_end_o``, ``ro_word_o`` (the word a read of RD_DATA returns), the pointer.
+
+it_ram_arb #(AW, ENTRY_W)
+   the RAM input flops ``ar_ce_q_o``, ``ar_we_q_o``, ``ar_addr_q_o``,
+   ``ar_wdata_q_o``; ``ar_rd_grant_o`` = fetch request and no write this step.
+
+it_ram_1p #(DEPTH, WIDTH, AW)
+   ``clk_i``, ``ce_i``, ``we_i``, ``addr_i``, ``wdata_i``, ``rdata_o``: see
+   `RAM`_.
 
 Verification plan
 =================
@@ -513,14 +554,21 @@ sparse ones.
 Bound checkers (verif/checkers, their own file list), run in every test:
 
 * no RAM read and write presented on the same clock; a read only on a clock
-  with no write;
-* the open segment, the read segment and every RAM address in range (address
-  inside segment ``cur`` for writes, inside segment SEG for reads);
-* readout handshake: READY implies HELD, the segment closed and INDEX < LEN; a
-  word-0 read with READY = 0 changes nothing; HELD is set only by a read
-  issued for the current pointer;
+  with no write, and on every such clock with a fetch waiting; every write of a
+  step at the RAM inputs on the next clock, whole;
+* the open segment, its offset and counts, the read segment and every RAM
+  address in range (address inside segment ``cur`` for writes, inside segment
+  SEG for reads), and every closed segment's record inside the geometry;
+* readout handshake: READY implies HELD, and the segment closed with INDEX < LEN
+  on the clock before; a word-0 read with READY = 0 changes nothing; the word
+  sequence 0, 1, 2 with INDEX + 1; one fetch at a time; HELD is set only by a
+  fetch issued for the current pointer;
+* every fetch at the address of `Capture step`_'s formula for the pointer, and
+  every entry entering the window equal to the word last written at that
+  address (a shadow of the RAM's writes in the checker);
 * no slot dropped: while capturing, every valid qualified slot is written in
-  the next step, and nothing is written outside PRE and POST.
+  the step that decides on it (the one exception being the slot whose trigger
+  fills the last segment), and nothing is written outside capture.
 
 ================================ ============================================================
 cover point                      reached when
