@@ -2,7 +2,8 @@
 # `elab`, and its own targets sta-imp_trace and pnr-imp_trace.
 IT_RTL_FILES := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' rtl/imp_trace.f)
 IT_CHK_FILES := $(shell sed -n 's/^\(verif\/.*\.sv\)$$/\1/p' verif/imp_trace_checkers.f)
-IT_FMT_FILES := $(filter rtl/it_% rtl/imp_trace%,$(IT_RTL_FILES)) $(IT_CHK_FILES)
+IT_FMT_FILES := $(filter rtl/it_% rtl/imp_trace%,$(IT_RTL_FILES)) $(IT_CHK_FILES) \
+                verif/models/fakeram7_2048x39.v
 
 # Configurations, LABEL:NAME=VALUE,...: the defaults, one segment, sixteen segments with
 # the widest timestamp, and the smallest RAM with the narrowest timestamp.
@@ -40,10 +41,12 @@ $(eval $(call ELAB_template,elab-imp_trace,imp_trace,rtl/imp_trace.f,$(IT_CONFIG
 IT_STA_MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib
 $(eval $(call STA_template,sta-imp_trace,imp_trace,flow/imp_trace/imp_trace_asap7.f,,constraints/imp_trace.sdc,clk_i,$(BUILD)/sta-imp_trace,$(IT_STA_MACRO_LIBS)))
 
-# Place and route. Gate-level benches are tests/gate/tb_gate_trace_*.v; with none
-# written yet pnr-imp_trace-gate fails rather than pass on no bench.
+# Place and route. Gate-level benches are tests/gate/tb_gate_trace_*.v, simulated with
+# the project's own model of the RAM macro; with no bench written yet
+# pnr-imp_trace-gate fails rather than pass on none.
 IT_GATE_BENCHES := $(sort $(wildcard tests/gate/tb_gate_trace_*.v))
-$(eval $(call PNR_template,pnr-imp_trace,flow/imp_trace/config.mk,imp_trace,clk_i 2000,$(IT_GATE_BENCHES),,$(BUILD)/pnr-imp_trace))
+IT_GATE_MODELS  := verif/models/fakeram7_2048x39.v
+$(eval $(call PNR_template,pnr-imp_trace,flow/imp_trace/config.mk,imp_trace,clk_i 2000,$(IT_GATE_BENCHES),$(IT_GATE_MODELS),$(BUILD)/pnr-imp_trace))
 
 .PHONY: pnr-imp_trace-benches
 pnr-imp_trace-gate: pnr-imp_trace-benches
