@@ -20,6 +20,16 @@ README.
 Known weaknesses
 ================
 
+- imp_trace readout starves while the capture stores a slot on every clock (its
+  specification, "Readout"): the one RAM port goes to the writes, READY stays 0 and
+  the host can only poll. Segments closed during such a run are read after it.
+- imp_trace: the RAM wrapper maps only the 2048 x 78 shape to the ASAP7 macros;
+  any other DEPTH or TS_W with ``IT_RAM_FAKERAM7`` stops elaboration instead of
+  falling back to another macro or to flops.
+- imp_trace: the behavioural RAM model's read data on a write clock is unchanged;
+  the macros' behaviour there is not modelled. The design never reads on a write
+  clock (checked by ``it_ram_arb_chk``), so no result depends on it.
+
 - TRST_n asserted within the setup window of an Update-DR falling edge can let
   ``req`` and the pending-event flops of the request channel resolve differently:
   one JTAG length or overrun event may be lost or raised spuriously. The record
@@ -49,6 +59,16 @@ Known weaknesses
 
 Not yet built
 =============
+
+- imp_trace (the bus trace buffer, "imp_trace: bus trace buffer specification") has
+  no unit, top or system tests and no C++ reference model in this tree yet; its RTL
+  has been run only through ``lint-imp_trace``, ``elab-imp_trace``,
+  ``sta-imp_trace``, ``pnr-imp_trace-check`` and the bound checkers of
+  ``verif/imp_trace_checkers.f``, which nothing in ``make test`` exercises yet.
+- imp_trace has no gate-level bench (``tests/gate/tb_gate_trace_*.v``), so
+  ``pnr-imp_trace-gate``, and with it ``pnr-imp_trace``, fails by design until one
+  is written (the macro's simulation model for it is
+  ``verif/models/fakeram7_2048x39.v``).
 
 - sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
   not of the long random tests; its jtag decoder takes an extra bit from a scan that

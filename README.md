@@ -18,6 +18,24 @@ sample snapshot buffer) one system clock after the edge that sampled the cycle.
 The specification is [doc/spec.rst](doc/spec.rst); open problems and features not
 yet built are in [doc/known-issues.rst](doc/known-issues.rst).
 
+## Companion block: imp_trace, the bus trace buffer
+
+`imp_trace` records the sequencer's bus cycles around each halt: qualified cycles
+`{A, D, C, timestamp delta, gap}` go into a one-port RAM of DEPTH entries (2048 by
+default: two ASAP7 `fakeram7_2048x39` macros in the implementation flow) split into 1
+to SEG_MAX segments; each trigger (imp-watch's `break_o` rise, its `trig_o` pulses, a
+pin or software) closes one segment with its pre- and post-trigger entries, and
+capture goes on in the next. A host reads closed segments over a register port of
+the shape of imp-watch's auxiliary port while capture continues. It is usable alone.
+Its specification is [doc/trace.rst](doc/trace.rst); its file list `rtl/imp_trace.f`,
+its checkers `verif/imp_trace_checkers.f`, its rules `mk/imp_trace.mk`, its flow
+settings `flow/imp_trace/`, its constraints `constraints/imp_trace.sdc`.
+
+`make lint` and `make elab` include `lint-imp_trace` and `elab-imp_trace` (four
+parameter sets each). Outside CI: `make sta-imp_trace` (as `make sta`, with the RAM
+macros' Liberty view) and `make pnr-imp_trace` (as `make pnr`). It has no tests in
+this tree yet (doc/known-issues.rst).
+
 ## Layout
 
 | path | contents |
@@ -81,6 +99,7 @@ Each figure names the target that measured it; targets are the specification's.
 | RTL line / branch coverage | 90% / 90% | 100.0% (460/460) / 99.6% (228/229); 37 of 37 cover points | `make coverage` |
 | key control properties | proved | 7 units proved unbounded, every cover reached | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
+| imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +142.4 ps | `make sta-imp_trace` |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4379 nets routed, 0 router DRC violations; setup +836.6 ps (WC) / +1028.9 ps (BC), hold +62.1 ps (WC) / +28.2 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 
 Verilator counts procedural statements as lines; continuous assignments carry no
