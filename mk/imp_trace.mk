@@ -12,6 +12,8 @@ IT_CONFIGS := default: seg1:SEG_MAX=1 seg16:SEG_MAX=16,DEPTH=4096,TS_W=16 \
 
 # Verilator -Wall and slang (Verilog-2005 for the RTL, SystemVerilog with the bound
 # checkers) in each configuration, any warning failing; then Verible's format check.
+# slang runs with all of -Wextra: imp-watch's useless-cast waiver has no use here.
+IT_SLANG_WARN := -Wextra -Werror
 .PHONY: lint-imp_trace
 lint: lint-imp_trace
 lint-imp_trace:
@@ -21,9 +23,9 @@ lint-imp_trace:
 	  echo "lint: imp_trace verilator -Wall $${params:-default}"; \
 	  $(VERILATOR) --lint-only --quiet -Wall -f rtl/imp_trace.f $$vparams --top-module imp_trace || exit 1; \
 	  echo "lint: imp_trace slang RTL $${params:-default}"; \
-	  $(SLANG) -q --std 1364-2005 $(SLANG_WARN) -f rtl/imp_trace.f $$sparams --top imp_trace || exit 1; \
+	  $(SLANG) -q --std 1364-2005 $(IT_SLANG_WARN) -f rtl/imp_trace.f $$sparams --top imp_trace || exit 1; \
 	  echo "lint: imp_trace slang RTL and checkers $${params:-default}"; \
-	  $(SLANG) -q $(SLANG_WARN) -f rtl/imp_trace.f $$sparams --top imp_trace $(IT_CHK_FILES) || exit 1; \
+	  $(SLANG) -q $(IT_SLANG_WARN) -f rtl/imp_trace.f $$sparams --top imp_trace $(IT_CHK_FILES) || exit 1; \
 	done
 	@echo "lint: imp_trace verible format check"
 	@status=0; for f in $(IT_FMT_FILES); do \

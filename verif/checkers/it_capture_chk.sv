@@ -115,7 +115,7 @@ module it_capture_chk #(
   assert property (cp_wr_o |-> (cp_wr_off & ~cp_wk_off_mask_q) == '0);
 
   a_wr_addr_segment :
-  assert property (cp_wr_o |-> (cp_wr_addr_o >> (AW - int'(cp_wk_seg_log2_q))) == AW'(cp_wr_seg));
+  assert property (cp_wr_o |-> (cp_wr_addr_o >> (AW - int'(cp_wk_seg_log2_q))) == {{AW{1'b0}}, cp_wr_seg});
 
   a_wr_addr_offset :
   assert property (cp_wr_o |-> (cp_wr_addr_o & cp_wk_off_mask_q) == cp_wr_off);

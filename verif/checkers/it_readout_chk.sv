@@ -115,7 +115,7 @@ module it_readout_chk #(
 
   // The fetch address lies inside the pointer's segment.
   a_fetch_in_segment :
-  assert property (ar_rd_grant_i |-> (ro_rd_addr_o >> (AW - int'(cp_wk_seg_log2_i))) == AW'(ro_seg_q));
+  assert property (ar_rd_grant_i |-> (ro_rd_addr_o >> (AW - int'(cp_wk_seg_log2_i))) == {{AW{1'b0}}, ro_seg_q});
 
   // HELD rises only with the return of a fetch granted two clocks earlier for the
   // pointer as it still stands.
