@@ -31,6 +31,11 @@ export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# The macros' Liberty view has one corner, so at their input pins the fast corner (BC)
+# keeps less hold slack than the slow one (WC): a first routed run ended with +0.3 ps at
+# WC and -20.3 ps at BC on the macros' data inputs. Hold is repaired with a margin that
+# covers that difference.
+export HOLD_SLACK_MARGIN = 60
 
 # Each macro is 20.33 x 166.6 um; the core holds both side by side with their halos and
 # leaves the standard cells most of the rest, with room for clock tree, repair buffers
