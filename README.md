@@ -100,6 +100,7 @@ Each figure names the target that measured it; targets are the specification's.
 | key control properties | proved | 7 units proved unbounded, every cover reached | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +142.4 ps | `make sta-imp_trace` |
+| imp_trace place and route, ASAP7, defaults (two fakeram7_2048x39) | all nets routed, 0 DRC, no negative slack | 7060 nets routed, 0 router DRC violations; setup +254.9 ps (WC) / +667.4 ps (BC), hold +80.2 ps (WC) / +18.6 ps (BC); no gate-level bench yet, so `pnr-imp_trace-gate` fails | `make pnr-imp_trace` (its check step, `pnr-imp_trace-check`) |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4379 nets routed, 0 router DRC violations; setup +836.6 ps (WC) / +1028.9 ps (BC), hold +62.1 ps (WC) / +28.2 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 
 Verilator counts procedural statements as lines; continuous assignments carry no
