@@ -117,9 +117,6 @@ Known weaknesses
   missed the RANGE value 1 and CHAIN checks on some seeds (no output mismatch in
   those runs).
 
-- ``rtl/iw_tap_regs.v``: the TDO arm of the external boundary register is never
-  reached, as no test builds imp-watch with EXT_BSCAN = 1 yet; ``make coverage``
-  counts it as missed, not waived.
 - imp_bscan's capture flops sample pin and core values asynchronous to TCK; a value
   changing at the Capture-DR edge is captured as either level (boundary-scan
   specification, "Overview"). There is no synchronizer, by design of boundary scan.
