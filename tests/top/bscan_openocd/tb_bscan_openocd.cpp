@@ -4,19 +4,10 @@
 // (ib_model.h) after every pin change; the pins after each update and the IB_ lines'
 // captures are also checked against the patterns of the script and the
 // specification's tables (default configuration).
-#include <arpa/inet.h>
-#include <fcntl.h>
-#include <netinet/in.h>
-#include <poll.h>
 #include <signal.h>
-#include <sys/socket.h>
-#include <sys/wait.h>
-#include <unistd.h>
 #include <verilated.h>
 
-#include <cerrno>
-#include <chrono>
-#include <cstring>
+#include <algorithm>
 #include <fstream>
 #include <memory>
 #include <sstream>
@@ -25,6 +16,7 @@
 
 #include "Vimp_bscan.h"
 #include "ib_model.h"
+#include "iw_bitbang.h"
 #include "iw_sim.h"
 #include "iw_tap.h"
 
@@ -59,6 +51,11 @@ class Bench {
   }
   ~Bench() { dut_->final(); }
   int run();
+
+  // remote_bitbang target.
+  void jtag_write(bool tck, bool tms, bool tdi);
+  void jtag_reset(bool trst, bool srst);
+  bool read_tdo();
 
  private:
   void eval() {
@@ -98,11 +95,6 @@ class Bench {
     ++pin_compares_;
   }
   void power_up();
-  bool serve(char letter, std::string& reply);
-  void jtag_write(bool tck, bool tms, bool tdi);
-  void jtag_reset(bool trst, bool srst);
-  bool start_openocd(int port);
-  void read_openocd_output();
   bool read_patterns();
   void check_output();
   ib::Pins from_pattern(uint64_t P) const;
@@ -122,18 +114,15 @@ class Bench {
   uint64_t now_ps_ = 0, half_ps_ = kTckHalfMinPs, last_change_ps_ = 0,
            tck_half_min_ps_ = UINT64_MAX;
   bool tck_ = false, tms_ = true, tdi_ = false, trst_n_ = true;
-  uint64_t letters_ = 0, writes_ = 0, reads_ = 0, resets_ = 0, trst_asserts_ = 0, blinks_ = 0,
-           bad_letters_ = 0, tdo_mismatch_ = 0, pin_mismatch_ = 0, pin_compares_ = 0, edges_ = 0;
-  bool quit_seen_ = false;
+  iw::bitbang::Counts bb_;
+  uint64_t tdo_mismatch_ = 0, pin_mismatch_ = 0, pin_compares_ = 0, edges_ = 0;
   std::vector<Event> events_;
   std::vector<uint64_t> patterns_;
   uint64_t sample_capture_expected_ = 0, extest1_capture_expected_ = 0;
   bool sample_captured_ = false, extest1_captured_ = false;
 
-  pid_t child_ = -1;
-  int out_fd_ = -1;
-  std::string output_;
-  int exit_status_ = -1;
+  iw::bitbang::Launch launch_;
+  iw::bitbang::Session session_;
 };
 
 void Bench::power_up() {
@@ -201,7 +190,6 @@ uint64_t Bench::capture_expected() const {
 }
 
 void Bench::jtag_write(bool tck, bool tms, bool tdi) {
-  ++writes_;
   uint64_t t = last_change_ps_ + half_ps_ + rng_.range(0, 999);
   if (t > now_ps_) now_ps_ = t;
   bool rise = tck && !tck_, fall = !tck && tck_;
@@ -259,10 +247,9 @@ void Bench::jtag_write(bool tck, bool tms, bool tdi) {
 }
 
 void Bench::jtag_reset(bool trst, bool srst) {
-  ++resets_;
   if (srst) chk_.fail("OpenOCD asserted SRST; the configuration has no system reset");
   now_ps_ = std::max(now_ps_, last_change_ps_ + half_ps_);
-  if (trst && trst_n_) ++trst_asserts_;
+  if (trst && trst_n_) ++bb_.trst_asserts;
   trst_n_ = !trst;
   dut_->trst_ni = trst_n_;
   if (trst) model_.trst();
@@ -270,37 +257,15 @@ void Bench::jtag_reset(bool trst, bool srst) {
   last_change_ps_ = now_ps_;
 }
 
-bool Bench::serve(char letter, std::string& reply) {
-  ++letters_;
-  if (letter >= '0' && letter <= '7') {
-    int v = letter - '0';
-    jtag_write(v & 4, v & 2, v & 1);
-    return true;
+// OpenOCD samples TDO with TCK low, after the falling edge: the retime flop.
+bool Bench::read_tdo() {
+  if (model_.tdo_oe()) {
+    if (bool(dut_->tdo_o) != model_.tdo() && ++tdo_mismatch_ <= 5)
+      chk_.fail("TDO read in state %X (IR 0x%X): %d, model %d", model_.state(), model_.ir(),
+                dut_->tdo_o, model_.tdo());
+    chk_.count_check();
   }
-  switch (letter) {
-    case 'R': {
-      ++reads_;
-      // OpenOCD samples TDO with TCK low, after the falling edge: the retime flop.
-      if (model_.tdo_oe()) {
-        if (bool(dut_->tdo_o) != model_.tdo() && ++tdo_mismatch_ <= 5)
-          chk_.fail("TDO read in state %X (IR 0x%X): %d, model %d", model_.state(), model_.ir(),
-                    dut_->tdo_o, model_.tdo());
-        chk_.count_check();
-      }
-      reply.push_back(dut_->tdo_o ? '1' : '0');
-      return true;
-    }
-    case 'r': jtag_reset(false, false); return true;
-    case 's': jtag_reset(false, true); return true;
-    case 't': jtag_reset(true, false); return true;
-    case 'u': jtag_reset(true, true); return true;
-    case 'B':
-    case 'b': ++blinks_; return true;
-    case 'Q': quit_seen_ = true; return false;
-    default:
-      if (++bad_letters_ <= 5) chk_.fail("unexpected remote_bitbang letter 0x%02X", letter & 0xFF);
-      return true;
-  }
+  return dut_->tdo_o;
 }
 
 // The 13-bit drscan values of the script, in order.
@@ -323,78 +288,12 @@ bool Bench::read_patterns() {
   return patterns_.size() == 3;
 }
 
-bool Bench::start_openocd(int port) {
-  std::string dir = args_.str("cfg_dir", "tests/cases/bscan_openocd");
-  std::string cfg_target = dir + "/imp_bscan.cfg", cfg_script = dir + "/extest.cfg";
-  for (const std::string& f : {cfg_target, cfg_script})
-    if (access(f.c_str(), R_OK) != 0) {
-      chk_.fail("OpenOCD configuration %s is missing", f.c_str());
-      return false;
-    }
-  std::string exe = args_.str("openocd", "openocd");
-  std::string port_cmd = "remote_bitbang port " + std::to_string(port);
-  int fds[2];
-  if (pipe(fds) != 0) {
-    chk_.fail("pipe: %s", std::strerror(errno));
-    return false;
-  }
-  std::fflush(stdout);
-  child_ = fork();
-  if (child_ < 0) {
-    chk_.fail("fork: %s", std::strerror(errno));
-    return false;
-  }
-  if (child_ == 0) {
-    dup2(fds[1], 1);
-    dup2(fds[1], 2);
-    close(fds[0]);
-    close(fds[1]);
-    execlp(exe.c_str(), exe.c_str(), "-f", cfg_target.c_str(), "-c", port_cmd.c_str(), "-f",
-           cfg_script.c_str(), (char*)nullptr);
-    std::fprintf(stderr, "IB_EXEC_FAILED %s: %s\n", exe.c_str(), std::strerror(errno));
-    _exit(127);
-  }
-  close(fds[1]);
-  out_fd_ = fds[0];
-  fcntl(out_fd_, F_SETFL, O_NONBLOCK);
-  std::printf("openocd started: %s -f %s -c \"%s\" -f %s\n", exe.c_str(), cfg_target.c_str(),
-              port_cmd.c_str(), cfg_script.c_str());
-  return true;
-}
-
-void Bench::read_openocd_output() {
-  char buf[4096];
-  for (;;) {
-    ssize_t n = read(out_fd_, buf, sizeof buf);
-    if (n > 0) {
-      output_.append(buf, size_t(n));
-      continue;
-    }
-    if (n == 0) {
-      close(out_fd_);
-      out_fd_ = -1;
-    }
-    return;
-  }
-}
-
 // One IB_ line with one hexadecimal field; false (with the reason) when it is missing,
 // repeated or not a number.
 bool parse_field(const std::string& output, const std::string& tag, uint64_t& value,
                  std::string& why) {
-  std::istringstream lines(output);
-  std::string line, found;
-  int hits = 0;
-  while (std::getline(lines, line)) {
-    size_t at = line.find(tag + " ");
-    if (at == std::string::npos) continue;
-    ++hits;
-    found = line.substr(at + tag.size() + 1);
-  }
-  if (hits != 1) {
-    why = hits == 0 ? "missing" : "printed " + std::to_string(hits) + " times";
-    return false;
-  }
+  std::string found;
+  if (!iw::bitbang::find_tagged_line(output, tag, false, found, why)) return false;
   std::istringstream words(found);
   std::string word, extra;
   words >> word;
@@ -402,23 +301,14 @@ bool parse_field(const std::string& output, const std::string& tag, uint64_t& va
     why = "more than one field";
     return false;
   }
-  std::string digits = word;
-  if (digits.size() > 2 && digits[0] == '0' && (digits[1] == 'x' || digits[1] == 'X'))
-    digits = digits.substr(2);
-  if (digits.empty() || digits.size() > 16 ||
-      digits.find_first_not_of("0123456789abcdefABCDEF") != std::string::npos) {
-    why = "field '" + word + "' is not hexadecimal";
-    return false;
-  }
-  value = std::strtoull(digits.c_str(), nullptr, 16);
-  return true;
+  return iw::bitbang::parse_hex(word, value, why);
 }
 
 void Bench::check_output() {
   uint64_t v = 0;
   std::string why;
   auto get = [&](const char* tag) {
-    bool ok = parse_field(output_, tag, v, why);
+    bool ok = parse_field(session_.output, tag, v, why);
     IW_CHECK(chk_, ok, "OpenOCD line %s: %s", tag, why.c_str());
     return ok;
   };
@@ -454,15 +344,7 @@ void Bench::check_output() {
   if (get("IB_BYPASS"))
     IW_CHECK(chk_, v == 0, "BYPASS captured %llu, expected 0", (unsigned long long)v);
 
-  std::istringstream lines(output_);
-  std::string line;
-  int errors = 0;
-  while (std::getline(lines, line))
-    if (line.rfind("Error", 0) == 0 || line.find("IB_EXEC_FAILED") != std::string::npos) {
-      if (++errors <= 5) chk_.fail("OpenOCD: %s", line.c_str());
-    }
-  chk_.count_check();
-  IW_CHECK(chk_, exit_status_ == 0, "OpenOCD exit status %d, expected 0", exit_status_);
+  iw::bitbang::check_exit(chk_, session_, launch_);
 }
 
 int Bench::run() {
@@ -470,121 +352,20 @@ int Bench::run() {
   power_up();
   bool have_patterns = read_patterns();
 
-  int lsock = socket(AF_INET, SOCK_STREAM, 0);
-  sockaddr_in addr{};
-  addr.sin_family = AF_INET;
-  addr.sin_addr.s_addr = htonl(INADDR_LOOPBACK);
-  addr.sin_port = 0;
-  socklen_t alen = sizeof addr;
-  if (lsock < 0 || bind(lsock, (sockaddr*)&addr, sizeof addr) != 0 || listen(lsock, 1) != 0 ||
-      getsockname(lsock, (sockaddr*)&addr, &alen) != 0) {
-    chk_.fail("loopback socket: %s", std::strerror(errno));
-    return chk_.finish();
-  }
-  int port = ntohs(addr.sin_port);
-  std::printf("remote_bitbang on 127.0.0.1:%d\n", port);
-  bool started = start_openocd(port);
-  IW_CHECK(chk_, started, "OpenOCD did not start");
-  auto t0 = std::chrono::steady_clock::now();
+  int lsock = -1, port = 0;
+  if (!iw::bitbang::listen_loopback(chk_, lsock, port)) return chk_.finish();
+  std::string dir = args_.str("cfg_dir", "tests/cases/bscan_openocd");
+  launch_ = {args_.str("openocd", "openocd"), dir + "/imp_bscan.cfg", dir + "/extest.cfg",
+             "IB_EXEC_FAILED"};
   double timeout_s = args_.real("timeout_s", 30.0);
-  int conn = -1;
-  bool connected = false, timed_out = false, child_done = !started;
-  std::string reply;
-  while (started) {
-    double elapsed = std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
-    if (elapsed > timeout_s) {
-      timed_out = true;
-      break;
-    }
-    if (wd_.expired()) break;
-    if (!child_done) {
-      int status;
-      if (waitpid(child_, &status, WNOHANG) == child_) {
-        exit_status_ = WIFEXITED(status) ? WEXITSTATUS(status) : 128 + WTERMSIG(status);
-        child_done = true;
-      }
-    }
-    if (child_done && out_fd_ < 0 && conn < 0) break;
-    pollfd pfd[2];
-    int n = 0;
-    int sock_fd = conn >= 0 ? conn : (connected ? -1 : lsock);
-    if (sock_fd >= 0) pfd[n++] = {sock_fd, POLLIN, 0};
-    int out_index = -1;
-    if (out_fd_ >= 0) {
-      out_index = n;
-      pfd[n++] = {out_fd_, POLLIN, 0};
-    }
-    if (n == 0) {
-      usleep(2000);
-      continue;
-    }
-    poll(pfd, nfds_t(n), 50);
-    if (out_index >= 0 && (pfd[out_index].revents & (POLLIN | POLLHUP))) read_openocd_output();
-    if (sock_fd >= 0 && (pfd[0].revents & (POLLIN | POLLHUP | POLLERR))) {
-      if (sock_fd == lsock) {
-        conn = accept(lsock, nullptr, nullptr);
-        if (conn >= 0) {
-          connected = true;
-          close(lsock);
-          lsock = -1;
-        }
-        continue;
-      }
-      char buf[8192];
-      ssize_t got = recv(conn, buf, sizeof buf, 0);
-      if (got <= 0) {
-        close(conn);
-        conn = -1;
-        continue;
-      }
-      reply.clear();
-      bool open = true;
-      for (ssize_t i = 0; i < got && open && !wd_.expired(); ++i) open = serve(buf[i], reply);
-      size_t sent = 0;
-      while (sent < reply.size()) {
-        ssize_t w = send(conn, reply.data() + sent, reply.size() - sent, MSG_NOSIGNAL);
-        if (w <= 0) break;
-        sent += size_t(w);
-      }
-      if (!open) {
-        close(conn);
-        conn = -1;
-      }
-    }
-  }
-  if (lsock >= 0) close(lsock);
-  if (conn >= 0) close(conn);
-  if (!child_done && child_ > 0) {
-    kill(child_, SIGTERM);
-    int status = 0;
-    pid_t r = 0;
-    for (int i = 0; i < 100 && r == 0; ++i) {
-      usleep(10000);
-      r = waitpid(child_, &status, WNOHANG);
-    }
-    if (r == 0) {
-      kill(child_, SIGKILL);
-      waitpid(child_, &status, 0);
-      std::printf("openocd did not stop on SIGTERM; killed\n");
-    }
-  }
-  if (out_fd_ >= 0) {
-    read_openocd_output();
-    if (out_fd_ >= 0) close(out_fd_);
-  }
-  double wall = std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+  session_ = iw::bitbang::run_session(chk_, launch_, lsock, port, timeout_s, wd_,
+                                      [this](char letter, std::string& reply) {
+                                        return iw::bitbang::serve(*this, bb_, chk_, letter, reply);
+                                      });
 
-  std::printf("---- OpenOCD output ----\n%s", output_.c_str());
-  if (!output_.empty() && output_.back() != '\n') std::printf("\n");
-  std::printf("---- end of OpenOCD output ----\n");
+  iw::bitbang::print_output(session_);
 
-  IW_CHECK(chk_, !timed_out, "time-out: OpenOCD not done after %g s", timeout_s);
-  IW_CHECK(chk_, !wd_.expired(), "TCK edge watchdog expired");
-  IW_CHECK(chk_, connected, "OpenOCD never connected");
-  IW_CHECK(chk_, quit_seen_, "OpenOCD never sent Quit");
-  IW_CHECK(chk_, reads_ > 0, "OpenOCD read no TDO bit");
-  IW_CHECK(chk_, trst_asserts_ >= 1, "the script's TRST_n pulse never reached the pins");
-  IW_CHECK(chk_, bad_letters_ == 0, "%llu unexpected letters", (unsigned long long)bad_letters_);
+  iw::bitbang::check_session(chk_, session_, bb_, timeout_s, wd_.expired(), "TCK edge");
   IW_CHECK(chk_, tdo_mismatch_ == 0, "%llu TDO or tdo_oe_o mismatches", (unsigned long long)tdo_mismatch_);
   IW_CHECK(chk_, pin_mismatch_ == 0, "%llu of %llu pin compares differ from the model",
            (unsigned long long)pin_mismatch_, (unsigned long long)pin_compares_);
@@ -639,11 +420,8 @@ int Bench::run() {
 
   std::printf("MEASURE tck_half_min_ps=%llu tck_edges=%llu\n", (unsigned long long)tck_half_min_ps_,
               (unsigned long long)edges_);
-  std::printf("MEASURE bitbang_writes=%llu reads=%llu resets=%llu trst=%llu blinks=%llu\n",
-              (unsigned long long)writes_, (unsigned long long)reads_,
-              (unsigned long long)resets_, (unsigned long long)trst_asserts_,
-              (unsigned long long)blinks_);
-  std::printf("MEASURE wall_s=%.2f\n", wall);
+  iw::bitbang::print_counts(bb_);
+  std::printf("MEASURE wall_s=%.2f\n", session_.wall_s);
   return chk_.finish();
 }
 

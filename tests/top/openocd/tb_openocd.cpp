@@ -2,25 +2,16 @@
 // loopback port, OpenOCD runs the worked example of "JTAG Debugging Principles",
 // section 2.6, and its IW_ lines are checked against the specification and the
 // reference model; the TAP traffic and the halt outputs are checked at the pins.
-#include <arpa/inet.h>
-#include <fcntl.h>
-#include <netinet/in.h>
-#include <poll.h>
 #include <signal.h>
-#include <sys/socket.h>
-#include <sys/wait.h>
-#include <unistd.h>
 #include <verilated.h>
 
-#include <cerrno>
-#include <chrono>
-#include <cstring>
 #include <memory>
 #include <sstream>
 #include <string>
 #include <vector>
 
 #include "Vimp_watch.h"
+#include "iw_bitbang.h"
 #include "iw_jtag_driver.h"
 #include "iw_model.h"
 #include "iw_sim.h"
@@ -129,6 +120,11 @@ class Bench {
 
   int run();
 
+  // ---- remote_bitbang target ------------------------------------------------------
+  void jtag_write(bool tck, bool tms, bool tdi);
+  void jtag_reset(bool trst, bool srst);
+  bool read_tdo();
+
  private:
   // ---- Simulated time -------------------------------------------------------------
   void eval() {
@@ -172,16 +168,9 @@ class Bench {
   void power_up();
   void on_clk_rise();
 
-  // ---- remote_bitbang ---------------------------------------------------------------
-  // One request letter; appends any reply to `reply`. Returns false on Quit.
-  bool serve(char letter, std::string& reply);
-  void jtag_write(bool tck, bool tms, bool tdi);
-  void jtag_reset(bool trst, bool srst);
   void on_update(const TapTracker::Update& update);
 
-  // ---- OpenOCD process --------------------------------------------------------------
-  bool start_openocd(int port);
-  void read_openocd_output();
+  // ---- OpenOCD's output ---------------------------------------------------------------
   void check_output();
   void expected_from_model();
 
@@ -203,9 +192,8 @@ class Bench {
   uint64_t tck_half_min_ps_ = UINT64_MAX;
 
   // Protocol counts.
-  uint64_t letters_ = 0, writes_ = 0, reads_ = 0, resets_ = 0, trst_asserts_ = 0,
-           blinks_ = 0, bad_letters_ = 0, srst_asserts_ = 0, oe_mismatch_ = 0;
-  bool quit_seen_ = false;
+  iw::bitbang::Counts bb_;
+  uint64_t srst_asserts_ = 0, oe_mismatch_ = 0;
 
   // What the pins showed of the worked example, in order.
   std::vector<std::string> sequence_;
@@ -221,10 +209,8 @@ class Bench {
   iw::ModelOutputs exp_out_ = {};
 
   // OpenOCD.
-  pid_t child_ = -1;
-  int out_fd_ = -1;
-  std::string output_;
-  int exit_status_ = -1;
+  iw::bitbang::Launch launch_;
+  iw::bitbang::Session session_;
 };
 
 void Bench::power_up() {
@@ -306,7 +292,6 @@ void Bench::on_clk_rise() {
 // A write letter: the pins change one TCK half period (at least 10 ns, plus a random
 // part of a clk_i period so TCK stays asynchronous to clk_i) after the previous change.
 void Bench::jtag_write(bool tck, bool tms, bool tdi) {
-  ++writes_;
   uint64_t t = last_tck_change_ps_ + half_ps_ + rng_.range(0, kClkPs - 1);
   if (t < now_ps_) t = now_ps_;
   advance_to(t);
@@ -339,13 +324,12 @@ void Bench::jtag_write(bool tck, bool tms, bool tdi) {
 }
 
 void Bench::jtag_reset(bool trst, bool srst) {
-  ++resets_;
   if (srst) {
     ++srst_asserts_;
     chk_.fail("OpenOCD asserted SRST; the configuration has no system reset");
   }
   advance_to(last_tck_change_ps_ + half_ps_ + rng_.range(0, kClkPs - 1));
-  if (trst && pins_.trst_n) ++trst_asserts_;
+  if (trst && pins_.trst_n) ++bb_.trst_asserts;
   pins_.trst_n = !trst;
   apply_jtag_pins();
   if (trst) tap_.trst();
@@ -384,91 +368,14 @@ void Bench::on_update(const TapTracker::Update& u) {
   }
 }
 
-bool Bench::serve(char letter, std::string& reply) {
-  ++letters_;
-  if (letter >= '0' && letter <= '7') {
-    int v = letter - '0';
-    jtag_write(v & 4, v & 2, v & 1);
-    return true;
+// The specification: tdo_oe_o is 1 in Shift-IR and Shift-DR (a falling-edge flop); OpenOCD
+// samples with TCK low, after the falling edge.
+bool Bench::read_tdo() {
+  if (bool(dut_->tdo_oe_o) != tap_.shifting()) {
+    if (++oe_mismatch_ <= 5)
+      chk_.fail("TDO read in TAP state 0x%X with tdo_oe_o %d", tap_.state(), dut_->tdo_oe_o);
   }
-  switch (letter) {
-    case 'R': {
-      ++reads_;
-      // The specification: tdo_oe_o is 1 in Shift-IR and Shift-DR (a falling-edge flop); OpenOCD
-      // samples with TCK low, after the falling edge.
-      if (bool(dut_->tdo_oe_o) != tap_.shifting()) {
-        if (++oe_mismatch_ <= 5)
-          chk_.fail("TDO read in TAP state 0x%X with tdo_oe_o %d", tap_.state(), dut_->tdo_oe_o);
-      }
-      reply.push_back(dut_->tdo_o ? '1' : '0');
-      return true;
-    }
-    case 'r': jtag_reset(false, false); return true;
-    case 's': jtag_reset(false, true); return true;
-    case 't': jtag_reset(true, false); return true;
-    case 'u': jtag_reset(true, true); return true;
-    case 'B':
-    case 'b': ++blinks_; return true;
-    case 'Q': quit_seen_ = true; return false;
-    default:
-      if (++bad_letters_ <= 5) chk_.fail("unexpected remote_bitbang letter 0x%02X", letter & 0xFF);
-      return true;
-  }
-}
-
-bool Bench::start_openocd(int port) {
-  std::string dir = args_.str("cfg_dir", "tests/cases/openocd");
-  std::string cfg_target = dir + "/imp_watch.cfg", cfg_script = dir + "/worked_example.cfg";
-  for (const std::string& f : {cfg_target, cfg_script})
-    if (access(f.c_str(), R_OK) != 0) {
-      chk_.fail("OpenOCD configuration %s is missing", f.c_str());
-      return false;
-    }
-  std::string exe = args_.str("openocd", "openocd");
-  std::string port_cmd = "remote_bitbang port " + std::to_string(port);
-  int fds[2];
-  if (pipe(fds) != 0) {
-    chk_.fail("pipe: %s", std::strerror(errno));
-    return false;
-  }
-  std::fflush(stdout);
-  child_ = fork();
-  if (child_ < 0) {
-    chk_.fail("fork: %s", std::strerror(errno));
-    return false;
-  }
-  if (child_ == 0) {
-    dup2(fds[1], 1);
-    dup2(fds[1], 2);
-    close(fds[0]);
-    close(fds[1]);
-    execlp(exe.c_str(), exe.c_str(), "-f", cfg_target.c_str(), "-c", port_cmd.c_str(), "-f",
-           cfg_script.c_str(), (char*)nullptr);
-    std::fprintf(stderr, "IW_EXEC_FAILED %s: %s\n", exe.c_str(), std::strerror(errno));
-    _exit(127);
-  }
-  close(fds[1]);
-  out_fd_ = fds[0];
-  fcntl(out_fd_, F_SETFL, O_NONBLOCK);
-  std::printf("openocd started: %s -f %s -c \"%s\" -f %s\n", exe.c_str(), cfg_target.c_str(),
-              port_cmd.c_str(), cfg_script.c_str());
-  return true;
-}
-
-void Bench::read_openocd_output() {
-  char buf[4096];
-  for (;;) {
-    ssize_t n = read(out_fd_, buf, sizeof buf);
-    if (n > 0) {
-      output_.append(buf, size_t(n));
-      continue;
-    }
-    if (n == 0) {
-      close(out_fd_);
-      out_fd_ = -1;
-    }
-    return;
-  }
+  return dut_->tdo_o;
 }
 
 // The worked example on the reference model: the write, then the reads the script
@@ -497,35 +404,15 @@ void Bench::expected_from_model() {
 // One IW_ line: its tag, then hexadecimal fields (OpenOCD prints drscan fields in hex).
 bool parse_fields(const std::string& output, const std::string& tag, size_t n_fields,
                   std::vector<uint64_t>& fields, std::string& why) {
-  std::istringstream lines(output);
-  std::string line, found;
-  int hits = 0;
-  while (std::getline(lines, line)) {
-    size_t at = line.find(tag + " ");
-    if (at == std::string::npos && line.size() >= tag.size() &&
-        line.compare(line.size() - tag.size(), tag.size(), tag) == 0)
-      at = line.size() - tag.size();
-    if (at == std::string::npos) continue;
-    ++hits;
-    found = line.substr(at + tag.size());
-  }
-  if (hits != 1) {
-    why = hits == 0 ? "missing" : "printed " + std::to_string(hits) + " times";
-    return false;
-  }
+  std::string found;
+  if (!iw::bitbang::find_tagged_line(output, tag, true, found, why)) return false;
   std::istringstream words(found);
   std::string word;
   fields.clear();
   while (words >> word) {
-    std::string digits = word;
-    if (digits.size() > 2 && digits[0] == '0' && (digits[1] == 'x' || digits[1] == 'X'))
-      digits = digits.substr(2);
-    if (digits.empty() || digits.size() > 16 ||
-        digits.find_first_not_of("0123456789abcdefABCDEF") != std::string::npos) {
-      why = "field '" + word + "' is not hexadecimal";
-      return false;
-    }
-    fields.push_back(std::strtoull(digits.c_str(), nullptr, 16));
+    uint64_t value = 0;
+    if (!iw::bitbang::parse_hex(word, value, why)) return false;
+    fields.push_back(value);
   }
   if (fields.size() != n_fields) {
     why = std::to_string(fields.size()) + " fields, expected " + std::to_string(n_fields);
@@ -538,7 +425,7 @@ void Bench::check_output() {
   std::vector<uint64_t> f;
   std::string why;
   auto get = [&](const char* tag, size_t n) {
-    bool ok = parse_fields(output_, tag, n, f, why);
+    bool ok = parse_fields(session_.output, tag, n, f, why);
     IW_CHECK(chk_, ok, "OpenOCD line %s: %s", tag, why.c_str());
     return ok;
   };
@@ -570,15 +457,7 @@ void Bench::check_output() {
   capture("IW_LAST", exp_status_, kStatus, "status read back");
 
   // OpenOCD's own account: no error, a clean exit.
-  std::istringstream lines(output_);
-  std::string line;
-  int errors = 0;
-  while (std::getline(lines, line))
-    if (line.rfind("Error", 0) == 0 || line.find("IW_EXEC_FAILED") != std::string::npos) {
-      if (++errors <= 5) chk_.fail("OpenOCD: %s", line.c_str());
-    }
-  chk_.count_check();
-  IW_CHECK(chk_, exit_status_ == 0, "OpenOCD exit status %d, expected 0", exit_status_);
+  iw::bitbang::check_exit(chk_, session_, launch_);
 }
 
 int Bench::run() {
@@ -586,131 +465,27 @@ int Bench::run() {
   expected_from_model();
   power_up();
 
-  int lsock = socket(AF_INET, SOCK_STREAM, 0);
-  sockaddr_in addr{};
-  addr.sin_family = AF_INET;
-  addr.sin_addr.s_addr = htonl(INADDR_LOOPBACK);
-  addr.sin_port = 0;
-  socklen_t alen = sizeof addr;
-  if (lsock < 0 || bind(lsock, (sockaddr*)&addr, sizeof addr) != 0 || listen(lsock, 1) != 0 ||
-      getsockname(lsock, (sockaddr*)&addr, &alen) != 0) {
-    chk_.fail("loopback socket: %s", std::strerror(errno));
-    return chk_.finish();
-  }
-  int port = ntohs(addr.sin_port);
-  std::printf("remote_bitbang on 127.0.0.1:%d\n", port);
+  int lsock = -1, port = 0;
+  if (!iw::bitbang::listen_loopback(chk_, lsock, port)) return chk_.finish();
 
-  bool started = start_openocd(port);
-  IW_CHECK(chk_, started, "OpenOCD did not start");
-  auto t0 = std::chrono::steady_clock::now();
+  std::string dir = args_.str("cfg_dir", "tests/cases/openocd");
+  launch_ = {args_.str("openocd", "openocd"), dir + "/imp_watch.cfg", dir + "/worked_example.cfg",
+             "IW_EXEC_FAILED"};
   double timeout_s = args_.real("timeout_s", 20.0);
-  int conn = -1;
-  bool connected = false, timed_out = false, child_done = !started;
-  std::string reply;
-  while (started) {
-    double elapsed =
-        std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
-    if (elapsed > timeout_s) {
-      timed_out = true;
-      break;
-    }
-    if (wd_.expired()) break;
-    if (!child_done) {
-      int status;
-      if (waitpid(child_, &status, WNOHANG) == child_) {
-        exit_status_ = WIFEXITED(status) ? WEXITSTATUS(status) : 128 + WTERMSIG(status);
-        child_done = true;
-      }
-    }
-    // Done when OpenOCD has exited, its output is drained and its connection closed.
-    if (child_done && out_fd_ < 0 && conn < 0) break;
-    pollfd pfd[2];
-    int n = 0;
-    int sock_fd = conn >= 0 ? conn : (connected ? -1 : lsock);
-    if (sock_fd >= 0) pfd[n++] = {sock_fd, POLLIN, 0};
-    int out_index = -1;
-    if (out_fd_ >= 0) {
-      out_index = n;
-      pfd[n++] = {out_fd_, POLLIN, 0};
-    }
-    if (n == 0) {
-      usleep(2000);
-      continue;
-    }
-    poll(pfd, nfds_t(n), 50);
-    if (out_index >= 0 && (pfd[out_index].revents & (POLLIN | POLLHUP))) read_openocd_output();
-    if (sock_fd >= 0 && (pfd[0].revents & (POLLIN | POLLHUP | POLLERR))) {
-      if (sock_fd == lsock) {
-        conn = accept(lsock, nullptr, nullptr);
-        if (conn >= 0) {
-          connected = true;
-          close(lsock);
-          lsock = -1;
-        }
-        continue;
-      }
-      char buf[8192];
-      ssize_t got = recv(conn, buf, sizeof buf, 0);
-      if (got <= 0) {
-        close(conn);
-        conn = -1;
-        continue;
-      }
-      reply.clear();
-      bool open = true;
-      for (ssize_t i = 0; i < got && open && !wd_.expired(); ++i) open = serve(buf[i], reply);
-      size_t sent = 0;
-      while (sent < reply.size()) {
-        ssize_t w = send(conn, reply.data() + sent, reply.size() - sent, MSG_NOSIGNAL);
-        if (w <= 0) break;
-        sent += size_t(w);
-      }
-      if (!open) {
-        close(conn);
-        conn = -1;
-      }
-    }
-  }
-  if (lsock >= 0) close(lsock);
-  if (conn >= 0) close(conn);
-  // OpenOCD still running after a time-out or the watchdog: ask, then force.
-  if (!child_done && child_ > 0) {
-    kill(child_, SIGTERM);
-    int status = 0;
-    pid_t r = 0;
-    for (int i = 0; i < 100 && r == 0; ++i) {
-      usleep(10000);
-      r = waitpid(child_, &status, WNOHANG);
-    }
-    if (r == 0) {
-      kill(child_, SIGKILL);
-      waitpid(child_, &status, 0);
-      std::printf("openocd did not stop on SIGTERM; killed\n");
-    }
-  }
-  if (out_fd_ >= 0) {
-    read_openocd_output();
-    if (out_fd_ >= 0) close(out_fd_);
-  }
-  double wall = std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+  session_ = iw::bitbang::run_session(chk_, launch_, lsock, port, timeout_s, wd_,
+                                      [this](char letter, std::string& reply) {
+                                        return iw::bitbang::serve(*this, bb_, chk_, letter, reply);
+                                      });
 
   // Let any landing complete before the final pin checks.
   advance_to(now_ps_ + 20 * kClkPs);
 
-  std::printf("---- OpenOCD output ----\n%s", output_.c_str());
-  if (!output_.empty() && output_.back() != '\n') std::printf("\n");
-  std::printf("---- end of OpenOCD output ----\n");
+  iw::bitbang::print_output(session_);
   std::printf("TAP sequence:");
   for (const auto& s : sequence_) std::printf(" [%s]", s.c_str());
   std::printf("\n");
 
-  IW_CHECK(chk_, !timed_out, "time-out: OpenOCD not done after %g s", timeout_s);
-  IW_CHECK(chk_, !wd_.expired(), "cycle watchdog expired");
-  IW_CHECK(chk_, connected, "OpenOCD never connected");
-  IW_CHECK(chk_, quit_seen_, "OpenOCD never sent Quit");
-  IW_CHECK(chk_, reads_ > 0, "OpenOCD read no TDO bit");
-  IW_CHECK(chk_, trst_asserts_ >= 1, "the script's TRST_n pulse never reached the pins");
-  IW_CHECK(chk_, bad_letters_ == 0, "%llu unexpected letters", (unsigned long long)bad_letters_);
+  iw::bitbang::check_session(chk_, session_, bb_, timeout_s, wd_.expired(), "cycle");
   IW_CHECK(chk_, oe_mismatch_ == 0, "%llu TDO reads with tdo_oe_o not as the TAP state",
            (unsigned long long)oe_mismatch_);
   IW_CHECK(chk_, tck_half_min_ps_ >= kTckHalfMinPs,
@@ -741,11 +516,8 @@ int Bench::run() {
   std::printf("MEASURE dbgack_landing=%d\n", landing_);
   std::printf("MEASURE tck_half_min_ps=%llu\n", (unsigned long long)tck_half_min_ps_);
   std::printf("MEASURE cycles=%llu\n", (unsigned long long)cycles_);
-  std::printf("MEASURE bitbang_writes=%llu reads=%llu resets=%llu trst=%llu blinks=%llu\n",
-              (unsigned long long)writes_, (unsigned long long)reads_,
-              (unsigned long long)resets_, (unsigned long long)trst_asserts_,
-              (unsigned long long)blinks_);
-  std::printf("MEASURE wall_s=%.2f\n", wall);
+  iw::bitbang::print_counts(bb_);
+  std::printf("MEASURE wall_s=%.2f\n", session_.wall_s);
   return chk_.finish();
 }
 
