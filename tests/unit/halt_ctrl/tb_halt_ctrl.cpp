@@ -10,6 +10,7 @@
 #include "Viw_halt_ctrl.h"
 #include "iw_model.h"
 #include "iw_sim.h"
+#include "iw_unit_clock.h"
 #include "verilated.h"
 
 #ifndef IW_NUM_WP
@@ -37,55 +38,26 @@ class Bench {
     iw::Watchdog dog(check_, cycles * 3 + 100);
     std::printf("halt_ctrl: NUM_WP=%d seed %llu\n", num_wp_, (unsigned long long)args_.num("seed", 1));
     drive_idle();
-    dut_->clk_i = 0;
-    dut_->rst_ni = 1;
-    dut_->eval();
-    dut_->rst_ni = 0;
-    dut_->eval();
+    iw::assert_power_on_reset(*dut_);
     model_.reset();
     check_flops("power-on reset");
     const uint64_t reset_at = rng_.range(cycles / 4, cycles * 3 / 4);
-    uint64_t falls = 0;
-    iw::Scheduler::Edge edge;
-    while (sched_.next(edge) && dog.tick()) {
-      ctx_.time(sched_.now());
-      check_.set_time(sched_.now());
-      if (edge.rising) {
-        dut_->clk_i = 1;
-        dut_->eval();
-        if (dut_->rst_ni) {
-          model_.step(in_);
-          check_flops("after the edge");
-        }
-        continue;
-      }
-      dut_->clk_i = 0;
-      dut_->eval();
-      ++falls;
-      if (falls == 3) {
-        dut_->rst_ni = 1;
-        dut_->eval();
-      }
-      if (falls == reset_at) {
-        dut_->rst_ni = 0;
-        dut_->eval();
-        model_.reset();
-        check_flops("reset mid-traffic");
-        ++cov_mid_reset_;
-      }
-      if (falls == reset_at + 3) {
-        dut_->rst_ni = 1;
-        dut_->eval();
-      }
-      if (!dut_->rst_ni) {
-        drive_idle();
-        dut_->eval();
-        continue;
-      }
+    iw::UnitClockHooks hooks;
+    hooks.idle = [this] { drive_idle(); };
+    hooks.rising = [this] {
+      model_.step(in_);
+      check_flops("after the edge");
+    };
+    hooks.mid_reset = [this] {
+      model_.reset();
+      check_flops("reset mid-traffic");
+      ++cov_mid_reset_;
+    };
+    hooks.cycle = [this] {
       next_inputs();
       check_decisions();
-      if (falls >= cycles) break;
-    }
+    };
+    iw::run_unit_clock(ctx_, *dut_, sched_, check_, dog, cycles, 3, reset_at, hooks);
     dut_->final();
     report();
     return check_.finish();

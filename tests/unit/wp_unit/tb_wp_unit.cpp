@@ -10,6 +10,7 @@
 #include "Viw_wp_unit.h"
 #include "iw_model.h"
 #include "iw_sim.h"
+#include "iw_unit_clock.h"
 #include "verilated.h"
 
 namespace {
@@ -40,53 +41,22 @@ class Bench {
     const uint64_t reset_at = rng_.range(cycles / 4, cycles * 3 / 4);
 
     idle_inputs();
-    // Power-on: rst_ni is asserted as a falling edge, as a reset driver does.
-    dut_->clk_i = 0;
-    dut_->rst_ni = 1;
-    dut_->eval();
-    dut_->rst_ni = 0;
-    dut_->eval();
+    iw::assert_power_on_reset(*dut_);
     model_.reset();
     check_reset_state("power-on reset");
 
-    uint64_t falls = 0;
-    iw::Scheduler::Edge edge;
-    while (sched_.next(edge) && dog.tick()) {
-      ctx_.time(sched_.now());
-      check_.set_time(sched_.now());
-      if (edge.rising) {
-        dut_->clk_i = 1;
-        dut_->eval();
-        if (dut_->rst_ni) model_edge();
-        continue;
-      }
-      dut_->clk_i = 0;
-      dut_->eval();
-      ++falls;
-      if (falls == 4) {
-        dut_->rst_ni = 1;  // released away from the rising edge
-        dut_->eval();
-      }
-      if (falls == reset_at) {
-        // Reset in the middle of traffic: asynchronous, every register back to 0.
-        dut_->rst_ni = 0;
-        dut_->eval();
-        model_.reset();
-        check_reset_state("reset mid-traffic");
-        ++cov_mid_reset_;
-      }
-      if (falls == reset_at + 3) {
-        dut_->rst_ni = 1;
-        dut_->eval();
-      }
-      if (!dut_->rst_ni) {
-        idle_inputs();
-        dut_->eval();
-        continue;
-      }
-      cycle();
-      if (falls >= cycles) break;
-    }
+    iw::UnitClockHooks hooks;
+    hooks.idle = [this] { idle_inputs(); };
+    hooks.rising = [this] { model_edge(); };
+    // Reset in the middle of traffic: asynchronous, every register back to 0.
+    hooks.mid_reset = [this] {
+      model_.reset();
+      check_reset_state("reset mid-traffic");
+      ++cov_mid_reset_;
+    };
+    hooks.cycle = [this] { cycle(); };
+    // rst_ni released on the 4th falling edge, away from the rising edge.
+    iw::run_unit_clock(ctx_, *dut_, sched_, check_, dog, cycles, 4, reset_at, hooks);
     dut_->final();
     report_coverage();
     return check_.finish();
