@@ -5,6 +5,10 @@
 // lists them, and a TAP model written from the specification.
 `timescale 1ns / 1ps
 module tb_gate_imp_bscan_extest;
+  reg trst_ni;
+  // The default configuration's pins and the netlist, shared by the imp_bscan benches.
+  `include "tests/gate/gate_bscan_pins.vh"
+
   // TCK at 50 MHz; TMS, TDI and the bench's pins change well away from TCK edges, and the
   // pins are compared a settling time after every edge and every change of an input.
   localparam real IE_TCK_HALF = 10.0;
@@ -12,21 +16,7 @@ module tb_gate_imp_bscan_extest;
   localparam real IE_PIN_DELAY = 5.0;
   localparam real IE_SETTLE = 1.0;
   localparam real IE_TIMEOUT = 200000.0;
-  // Default configuration ("Default configuration"): 4 inputs, 4 outputs on enable cell 0,
-  // 2 bidirectional pins; field p of the order is the cell index at chain position p.
-  localparam integer IE_NUM_IN = 4;
-  localparam integer IE_NUM_OUT = 4;
-  localparam integer IE_NUM_BIDIR = 2;
-  localparam integer IE_L = 13;
-  localparam [8*IE_L-1:0] IE_CHAIN_ORDER = {
-    8'd0, 8'd1, 8'd2, 8'd3, 8'd9, 8'd10, 8'd11, 8'd12, 8'd7, 8'd6, 8'd5, 8'd4, 8'd8
-  };
-  localparam [IE_L-1:0] IE_SAFE_VALUE = 13'h004A;
-  // Cell indices ("Parameters"): inputs from 0, outputs from 4, the one enable cell 8,
-  // then a data and a control cell per bidirectional pin from 9.
-  localparam integer IE_CELL_OUT = 4;
-  localparam integer IE_CELL_OUT_EN = 8;
-  localparam integer IE_CELL_BIDIR = 9;
+  localparam [GB_L-1:0] IE_SAFE_VALUE = 13'h004A;
   localparam [31:0] IE_IDCODE = 32'h1B5C0A3D;
   // Instructions ("Instructions").
   localparam [3:0] IE_IR_CAPTURE = 4'b0001;
@@ -61,125 +51,49 @@ module tb_gate_imp_bscan_extest;
   localparam [3:0] IE_UPD_IR = 4'd15;
   // Patterns by chain position (bit p = position p, position 0 nearest TDO):
   // PRELOAD: outputs 1,0,0,1 enabled; bidirectional pin 0 driven at 1, pin 1 off.
-  localparam [IE_L-1:0] IE_PATTERN_PRELOAD = 13'b1101_1100_1001_1;
+  localparam [GB_L-1:0] IE_PATTERN_PRELOAD = 13'b1101_1100_1001_1;
   // EXTEST scan 1: outputs 0,1,1,0 disabled; bidirectional pin 0 off, pin 1 driven at 0.
-  localparam [IE_L-1:0] IE_PATTERN_SCAN1 = 13'b0010_1001_0110_0;
+  localparam [GB_L-1:0] IE_PATTERN_SCAN1 = 13'b0010_1001_0110_0;
   // EXTEST scan 2: every enable 1; outputs 1,0,0,1; bidirectional pins driven 0 and 1.
-  localparam [IE_L-1:0] IE_PATTERN_SCAN2 = 13'b0101_0111_1001_1;
+  localparam [GB_L-1:0] IE_PATTERN_SCAN2 = 13'b0101_0111_1001_1;
   // Every cell with an update stage at the complement of its safe value.
-  localparam [IE_L-1:0] IE_PATTERN_NOT_SAFE = 13'h01B5;
+  localparam [GB_L-1:0] IE_PATTERN_NOT_SAFE = 13'h01B5;
   // BYPASS scans: eight bits in, expected out as captured 0 followed by the bits delayed.
   localparam [7:0] IE_BYPASS_IN = 8'b1011_0011;
-
-  reg                     tck_i;
-  reg                     tms_i;
-  reg                     tdi_i;
-  reg                     trst_ni;
-  wire                    tdo_o;
-  wire                    tdo_oe_o;
-  reg  [   IE_NUM_IN-1:0] pad_in_i;
-  wire [   IE_NUM_IN-1:0] core_in_o;
-  reg  [  IE_NUM_OUT-1:0] core_out_i;
-  reg  [             0:0] core_out_en_i;
-  wire [  IE_NUM_OUT-1:0] pad_out_o;
-  wire [  IE_NUM_OUT-1:0] pad_out_en_o;
-  reg  [IE_NUM_BIDIR-1:0] core_bidir_out_i;
-  reg  [IE_NUM_BIDIR-1:0] core_bidir_en_i;
-  wire [IE_NUM_BIDIR-1:0] core_bidir_in_o;
-  wire [IE_NUM_BIDIR-1:0] pad_bidir_in_i;
-  wire [IE_NUM_BIDIR-1:0] pad_bidir_out_o;
-  wire [IE_NUM_BIDIR-1:0] pad_bidir_en_o;
-  // The board's level on each bidirectional pin when no one drives it.
-  reg  [IE_NUM_BIDIR-1:0] ie_board_bidir;
-
-  // A bidirectional pad feeds its input buffer back: the driven level while enabled.
-  genvar pin_index;
-  generate
-    for (pin_index = 0; pin_index < IE_NUM_BIDIR; pin_index = pin_index + 1) begin : g_pad
-      assign pad_bidir_in_i[pin_index] = pad_bidir_en_o[pin_index] ?
-          pad_bidir_out_o[pin_index] : ie_board_bidir[pin_index];
-    end
-  endgenerate
-
-  // The netlist is mapped in the default configuration and has no parameters.
-  imp_bscan u_dut (
-      .tck_i           (tck_i),
-      .tms_i           (tms_i),
-      .tdi_i           (tdi_i),
-      .trst_ni         (trst_ni),
-      .tdo_o           (tdo_o),
-      .tdo_oe_o        (tdo_oe_o),
-      .pad_in_i        (pad_in_i),
-      .core_in_o       (core_in_o),
-      .core_out_i      (core_out_i),
-      .core_out_en_i   (core_out_en_i),
-      .pad_out_o       (pad_out_o),
-      .pad_out_en_o    (pad_out_en_o),
-      .core_bidir_out_i(core_bidir_out_i),
-      .core_bidir_en_i (core_bidir_en_i),
-      .core_bidir_in_o (core_bidir_in_o),
-      .pad_bidir_in_i  (pad_bidir_in_i),
-      .pad_bidir_out_o (pad_bidir_out_o),
-      .pad_bidir_en_o  (pad_bidir_en_o)
-  );
-
-  // Every block output but tdo_o, in one vector (tdo_o is compared bit by bit in scans).
-  wire [18:0] ie_outputs = {
-    pad_out_o, pad_out_en_o, pad_bidir_out_o, pad_bidir_en_o, core_in_o, core_bidir_in_o, tdo_oe_o
-  };
-
-  // ---- the specification's chain: cell at a position and position of a cell ----
-  function integer ie_cell_at;
-    input integer position;
-    begin
-      ie_cell_at = IE_CHAIN_ORDER[8*position+:8];
-    end
-  endfunction
-
-  function integer ie_position_of;
-    input integer cell_index;
-    integer position;
-    begin
-      ie_position_of = -1;
-      for (position = 0; position < IE_L; position = position + 1) begin
-        if (ie_cell_at(position) == cell_index) ie_position_of = position;
-      end
-    end
-  endfunction
 
   // Expected outputs for a pin mode and update stage ("Pin muxes"), with the bidirectional
   // pads' feedback taken from the expected pin drive and the board levels.
   function [18:0] ie_expected_outputs;
     input [1:0] mode;
-    input [IE_L-1:0] update_stage;
+    input [GB_L-1:0] update_stage;
     input tdo_oe;
-    reg     [  IE_NUM_OUT-1:0] out_data;
-    reg     [  IE_NUM_OUT-1:0] out_en;
-    reg     [IE_NUM_BIDIR-1:0] bidir_data;
-    reg     [IE_NUM_BIDIR-1:0] bidir_en;
-    reg     [IE_NUM_BIDIR-1:0] bidir_pin;
+    reg     [  GB_NUM_OUT-1:0] out_data;
+    reg     [  GB_NUM_OUT-1:0] out_en;
+    reg     [GB_NUM_BIDIR-1:0] bidir_data;
+    reg     [GB_NUM_BIDIR-1:0] bidir_en;
+    reg     [GB_NUM_BIDIR-1:0] bidir_pin;
     integer                    index;
     begin
-      for (index = 0; index < IE_NUM_OUT; index = index + 1) begin
+      for (index = 0; index < GB_NUM_OUT; index = index + 1) begin
         if (mode == IE_MODE_FUNCTION) begin
           out_data[index] = core_out_i[index];
           out_en[index]   = core_out_en_i[0];
         end else begin
-          out_data[index] = update_stage[ie_position_of(IE_CELL_OUT+index)];
+          out_data[index] = update_stage[gb_position_of(GB_CELL_OUT+index)];
           out_en[index] = (mode == IE_MODE_HIGHZ) ? 1'b0 :
-              update_stage[ie_position_of(IE_CELL_OUT_EN)];
+              update_stage[gb_position_of(GB_CELL_OUT_EN)];
         end
       end
-      for (index = 0; index < IE_NUM_BIDIR; index = index + 1) begin
+      for (index = 0; index < GB_NUM_BIDIR; index = index + 1) begin
         if (mode == IE_MODE_FUNCTION) begin
           bidir_data[index] = core_bidir_out_i[index];
           bidir_en[index]   = core_bidir_en_i[index];
         end else begin
-          bidir_data[index] = update_stage[ie_position_of(IE_CELL_BIDIR+2*index)];
+          bidir_data[index] = update_stage[gb_position_of(GB_CELL_BIDIR+2*index)];
           bidir_en[index] = (mode == IE_MODE_HIGHZ) ? 1'b0 :
-              update_stage[ie_position_of(IE_CELL_BIDIR+2*index+1)];
+              update_stage[gb_position_of(GB_CELL_BIDIR+2*index+1)];
         end
-        bidir_pin[index] = bidir_en[index] ? bidir_data[index] : ie_board_bidir[index];
+        bidir_pin[index] = bidir_en[index] ? bidir_data[index] : gb_board_bidir[index];
       end
       ie_expected_outputs = {out_data, out_en, bidir_data, bidir_en, pad_in_i, bidir_pin, tdo_oe};
     end
@@ -187,32 +101,32 @@ module tb_gate_imp_bscan_extest;
 
   // Capture-DR values by position ("Cells"): inputs and bidirectional data cells take the
   // pins, output, enable and bidirectional control cells the core's values.
-  function [IE_L-1:0] ie_expected_capture;
-    input [IE_NUM_BIDIR-1:0] bidir_pin;
+  function [GB_L-1:0] ie_expected_capture;
+    input [GB_NUM_BIDIR-1:0] bidir_pin;
     integer position;
     integer cell_index;
     begin
-      for (position = 0; position < IE_L; position = position + 1) begin
-        cell_index = ie_cell_at(position);
-        if (cell_index < IE_CELL_OUT) begin
+      for (position = 0; position < GB_L; position = position + 1) begin
+        cell_index = gb_cell_at(position);
+        if (cell_index < GB_CELL_OUT) begin
           ie_expected_capture[position] = pad_in_i[cell_index];
-        end else if (cell_index < IE_CELL_OUT_EN) begin
-          ie_expected_capture[position] = core_out_i[cell_index-IE_CELL_OUT];
-        end else if (cell_index == IE_CELL_OUT_EN) begin
+        end else if (cell_index < GB_CELL_OUT_EN) begin
+          ie_expected_capture[position] = core_out_i[cell_index-GB_CELL_OUT];
+        end else if (cell_index == GB_CELL_OUT_EN) begin
           ie_expected_capture[position] = core_out_en_i[0];
-        end else if ((cell_index - IE_CELL_BIDIR) % 2 == 0) begin
-          ie_expected_capture[position] = bidir_pin[(cell_index-IE_CELL_BIDIR)/2];
+        end else if ((cell_index - GB_CELL_BIDIR) % 2 == 0) begin
+          ie_expected_capture[position] = bidir_pin[(cell_index-GB_CELL_BIDIR)/2];
         end else begin
-          ie_expected_capture[position] = core_bidir_en_i[(cell_index-IE_CELL_BIDIR)/2];
+          ie_expected_capture[position] = core_bidir_en_i[(cell_index-GB_CELL_BIDIR)/2];
         end
       end
     end
   endfunction
 
   // Capture-DR values with the bidirectional pins as a mode and update stage drive them.
-  function [IE_L-1:0] ie_capture_for;
+  function [GB_L-1:0] ie_capture_for;
     input [1:0] mode;
-    input [IE_L-1:0] update_stage;
+    input [GB_L-1:0] update_stage;
     reg [18:0] outputs;
     begin
       outputs        = ie_expected_outputs(mode, update_stage, 1'b0);
@@ -225,8 +139,8 @@ module tb_gate_imp_bscan_extest;
   reg  [     3:0] ie_m_ir_shift;
   reg  [     3:0] ie_m_ir;
   reg  [     1:0] ie_m_mode;
-  reg  [IE_L-1:0] ie_m_shift;
-  reg  [IE_L-1:0] ie_m_update;
+  reg  [GB_L-1:0] ie_m_shift;
+  reg  [GB_L-1:0] ie_m_update;
   reg             ie_m_tdo_oe;
   // The model starts at the first trst_ni pulse; before it the block's state is unknown.
   reg             ie_m_known;
@@ -277,14 +191,14 @@ module tb_gate_imp_bscan_extest;
     if (!trst_ni) begin
       ie_m_state    <= IE_TLR;
       ie_m_ir_shift <= 4'h0;
-      ie_m_shift    <= {IE_L{1'b0}};
+      ie_m_shift    <= {GB_L{1'b0}};
     end else begin
       if (ie_m_state == IE_CAP_IR) ie_m_ir_shift <= IE_IR_CAPTURE;
       if (ie_m_state == IE_SH_IR) ie_m_ir_shift <= {tdi_i, ie_m_ir_shift[3:1]};
       if (ie_m_state == IE_CAP_DR && ie_m_boundary) begin
         ie_m_shift <= ie_capture_for(ie_m_mode, ie_m_update);
       end
-      if (ie_m_state == IE_SH_DR && ie_m_boundary) ie_m_shift <= {tdi_i, ie_m_shift[IE_L-1:1]};
+      if (ie_m_state == IE_SH_DR && ie_m_boundary) ie_m_shift <= {tdi_i, ie_m_shift[GB_L-1:1]};
       ie_m_state <= ie_next_state(ie_m_state, tms_i);
     end
   end
@@ -335,17 +249,17 @@ module tb_gate_imp_bscan_extest;
   // Every output against the model, a settling time after each TCK edge, each trst_ni
   // change and each change of an input driven by the bench.
   always @(tck_i or trst_ni or pad_in_i or core_out_i or core_out_en_i or core_bidir_out_i or
-           core_bidir_en_i or ie_board_bidir) begin
+           core_bidir_en_i or gb_board_bidir) begin
     #(IE_SETTLE);
     if (ie_m_known) begin
       // Computed here: a function's reads of the bench's inputs are not in any sensitivity.
       ie_m_outputs  = ie_expected_outputs(ie_m_mode, ie_m_update, ie_m_tdo_oe);
       ie_pin_checks = ie_pin_checks + 1;
-      if (ie_outputs !== ie_m_outputs) begin
+      if (gb_outputs !== ie_m_outputs) begin
         if (ie_pin_errors < 20) begin
           $display("FAIL outputs {pad_out, pad_out_en, bidir_out, bidir_en, core_in, %0s",
                    "core_bidir_in, tdo_oe}");
-          $display("     are %b, expected %b (mode %0d, state %0d), at %0t ps", ie_outputs,
+          $display("     are %b, expected %b (mode %0d, state %0d), at %0t ps", gb_outputs,
                    ie_m_outputs, ie_m_mode, ie_m_state, $time);
         end
         ie_pin_errors = ie_pin_errors + 1;
@@ -442,12 +356,12 @@ module tb_gate_imp_bscan_extest;
 
   // New values on the bench's pins and core outputs, after a falling edge, away from edges.
   task ie_set_inputs;
-    input [IE_NUM_IN-1:0] pad_in;
-    input [IE_NUM_OUT-1:0] core_out;
+    input [GB_NUM_IN-1:0] pad_in;
+    input [GB_NUM_OUT-1:0] core_out;
     input core_out_en;
-    input [IE_NUM_BIDIR-1:0] core_bidir_out;
-    input [IE_NUM_BIDIR-1:0] core_bidir_en;
-    input [IE_NUM_BIDIR-1:0] board_bidir;
+    input [GB_NUM_BIDIR-1:0] core_bidir_out;
+    input [GB_NUM_BIDIR-1:0] core_bidir_en;
+    input [GB_NUM_BIDIR-1:0] board_bidir;
     begin
       @(negedge tck_i);
       #(IE_PIN_DELAY);
@@ -456,7 +370,7 @@ module tb_gate_imp_bscan_extest;
       core_out_en_i    = core_out_en;
       core_bidir_out_i = core_bidir_out;
       core_bidir_en_i  = core_bidir_en;
-      ie_board_bidir   = board_bidir;
+      gb_board_bidir   = board_bidir;
     end
   endtask
 
@@ -464,10 +378,10 @@ module tb_gate_imp_bscan_extest;
   task ie_expect_pins;
     input [8*48-1:0] what;
     input [1:0] mode;
-    input [IE_L-1:0] update_stage;
+    input [GB_L-1:0] update_stage;
     begin
       #(IE_SETTLE);
-      ie_expect(what, {45'h0, ie_outputs}, {45'h0, ie_expected_outputs(mode, update_stage, 1'b0)});
+      ie_expect(what, {45'h0, gb_outputs}, {45'h0, ie_expected_outputs(mode, update_stage, 1'b0)});
     end
   endtask
 
@@ -482,7 +396,7 @@ module tb_gate_imp_bscan_extest;
   endtask
 
   reg     [    63:0] ie_captured;
-  reg     [IE_L-1:0] ie_capture_expected;
+  reg     [GB_L-1:0] ie_capture_expected;
   integer            step;
   initial begin
     ie_errors        = 0;
@@ -498,7 +412,7 @@ module tb_gate_imp_bscan_extest;
     core_out_en_i    = 1'b1;
     core_bidir_out_i = 2'b01;
     core_bidir_en_i  = 2'b10;
-    ie_board_bidir   = 2'b11;
+    gb_board_bidir   = 2'b11;
     // From unknown flops: trst_ni low for four TCK periods, released between edges with
     // TMS high, then Test-Logic-Reset for six TCKs and on to Run-Test/Idle.
     #(0.5 * IE_TCK_HALF);
@@ -519,7 +433,7 @@ module tb_gate_imp_bscan_extest;
     // into the update stage while the pins keep following the core.
     ie_load_ir(IE_IR_SAMPLE);
     ie_capture_expected = ie_capture_for(IE_MODE_FUNCTION, IE_SAFE_VALUE);
-    ie_dr_scan(IE_L, {51'h0, IE_PATTERN_PRELOAD}, ie_captured);
+    ie_dr_scan(GB_L, {51'h0, IE_PATTERN_PRELOAD}, ie_captured);
     ie_expect("SAMPLE capture", ie_captured, {51'h0, ie_capture_expected});
     ie_expect_pins("pins in function after PRELOAD", IE_MODE_FUNCTION, IE_PATTERN_PRELOAD);
     ie_set_inputs(4'b0011, 4'b1001, 1'b0, 2'b10, 2'b01, 2'b00);
@@ -535,7 +449,7 @@ module tb_gate_imp_bscan_extest;
     // EXTEST scan 1: inputs captured as the bench drives them, bidirectional pin 0 read back
     // at its driven level, pin 1 at the board's; the new pattern drives at Update-DR.
     ie_capture_expected = ie_capture_for(IE_MODE_EXTEST, IE_PATTERN_PRELOAD);
-    ie_dr_scan(IE_L, {51'h0, IE_PATTERN_SCAN1}, ie_captured);
+    ie_dr_scan(GB_L, {51'h0, IE_PATTERN_SCAN1}, ie_captured);
     ie_expect("EXTEST capture 1", ie_captured, {51'h0, ie_capture_expected});
     ie_expect_pins("EXTEST pins after scan 1", IE_MODE_EXTEST, IE_PATTERN_SCAN1);
 
@@ -543,7 +457,7 @@ module tb_gate_imp_bscan_extest;
     // board level of 1.
     ie_set_inputs(4'b1010, 4'b1001, 1'b0, 2'b10, 2'b01, 2'b11);
     ie_capture_expected = ie_capture_for(IE_MODE_EXTEST, IE_PATTERN_SCAN1);
-    ie_dr_scan(IE_L, {51'h0, IE_PATTERN_SCAN2}, ie_captured);
+    ie_dr_scan(GB_L, {51'h0, IE_PATTERN_SCAN2}, ie_captured);
     ie_expect("EXTEST capture 2", ie_captured, {51'h0, ie_capture_expected});
     ie_expect_pins("EXTEST pins after scan 2", IE_MODE_EXTEST, IE_PATTERN_SCAN2);
 
@@ -587,7 +501,7 @@ module tb_gate_imp_bscan_extest;
     // with TMS low, so the TAP leaves Test-Logic-Reset on its first rising edge with no
     // falling edge there; a DR scan reads IDCODE, then EXTEST drives the safe values.
     ie_load_ir(IE_IR_SAMPLE);
-    ie_dr_scan(IE_L, {51'h0, IE_PATTERN_NOT_SAFE}, ie_captured);
+    ie_dr_scan(GB_L, {51'h0, IE_PATTERN_NOT_SAFE}, ie_captured);
     ie_load_ir(IE_IR_UNASSIGNED);
     ie_expect_bypass("BYPASS path of an unassigned opcode");
     @(negedge tck_i);

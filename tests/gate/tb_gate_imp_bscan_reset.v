@@ -5,6 +5,13 @@
 // every pin output and enable follows the core, the core sees the pins and tdo_oe_o is 0.
 `timescale 1ns / 1ps
 module tb_gate_imp_bscan_reset;
+  // TRST_n as a chip makes it: its power-on reset ANDed with the TRST_n pin.
+  reg  ir_por_n;
+  reg  ir_trst_pin_n;
+  wire trst_ni = ir_por_n & ir_trst_pin_n;
+  // The default configuration's pins and the netlist, shared by the imp_bscan benches.
+  `include "tests/gate/gate_bscan_pins.vh"
+
   // TCK at 50 MHz; the bench's pins change a quarter period after a falling TCK edge and
   // are compared a settling time after every edge and every change.
   localparam real IR_TCK_HALF = 10.0;
@@ -15,127 +22,42 @@ module tb_gate_imp_bscan_reset;
   // TCK periods held in reset, and checked after each release.
   localparam integer IR_RESET_PERIODS = 6;
   localparam integer IR_AFTER_PERIODS = 10;
-  // Default configuration ("Default configuration"): field p of the order is the cell
-  // index at chain position p; cell indices: inputs from 0, outputs from 4, the one enable
-  // cell 8, a data and a control cell per bidirectional pin from 9.
-  localparam integer IR_NUM_IN = 4;
-  localparam integer IR_NUM_OUT = 4;
-  localparam integer IR_NUM_BIDIR = 2;
-  localparam integer IR_L = 13;
-  localparam [8*IR_L-1:0] IR_CHAIN_ORDER = {
-    8'd0, 8'd1, 8'd2, 8'd3, 8'd9, 8'd10, 8'd11, 8'd12, 8'd7, 8'd6, 8'd5, 8'd4, 8'd8
-  };
-  localparam integer IR_CELL_OUT = 4;
-  localparam integer IR_CELL_OUT_EN = 8;
-  localparam integer IR_CELL_BIDIR = 9;
   localparam [3:0] IR_IR_EXTEST = 4'b0000;
   localparam [3:0] IR_IR_SAMPLE = 4'b0011;
   // Preloaded patterns by chain position (bit p = position p): every enable 1 and every
   // data bit the complement of what the core drives while they are loaded, so each pin
   // differs from its function value before the reset.
-  localparam [IR_L-1:0] IR_PATTERN_A = 13'b0000_1111_1001_1;
-  localparam [IR_L-1:0] IR_PATTERN_B = 13'b0000_0101_0110_1;
+  localparam [GB_L-1:0] IR_PATTERN_A = 13'b0000_1111_1001_1;
+  localparam [GB_L-1:0] IR_PATTERN_B = 13'b0000_0101_0110_1;
   // Core and board values held while a pattern is loaded (the complement of the patterns'
   // data): outputs 0,1,1,0 then 1,0,0,1, enables 0, bidirectional data 0,0 then 1,1.
-  localparam [IR_NUM_OUT-1:0] IR_CORE_OUT_A = 4'b0110;
-  localparam [IR_NUM_OUT-1:0] IR_CORE_OUT_B = 4'b1001;
-
-  reg                     tck_i;
-  reg                     tms_i;
-  reg                     tdi_i;
-  // TRST_n as a chip makes it: its power-on reset ANDed with the TRST_n pin.
-  reg                     ir_por_n;
-  reg                     ir_trst_pin_n;
-  wire                    trst_ni = ir_por_n & ir_trst_pin_n;
-  wire                    tdo_o;
-  wire                    tdo_oe_o;
-  reg  [   IR_NUM_IN-1:0] pad_in_i;
-  wire [   IR_NUM_IN-1:0] core_in_o;
-  reg  [  IR_NUM_OUT-1:0] core_out_i;
-  reg  [             0:0] core_out_en_i;
-  wire [  IR_NUM_OUT-1:0] pad_out_o;
-  wire [  IR_NUM_OUT-1:0] pad_out_en_o;
-  reg  [IR_NUM_BIDIR-1:0] core_bidir_out_i;
-  reg  [IR_NUM_BIDIR-1:0] core_bidir_en_i;
-  wire [IR_NUM_BIDIR-1:0] core_bidir_in_o;
-  wire [IR_NUM_BIDIR-1:0] pad_bidir_in_i;
-  wire [IR_NUM_BIDIR-1:0] pad_bidir_out_o;
-  wire [IR_NUM_BIDIR-1:0] pad_bidir_en_o;
-  // The board's level on each bidirectional pin when no one drives it.
-  reg  [IR_NUM_BIDIR-1:0] ir_board_bidir;
-
-  // A bidirectional pad feeds its input buffer back: the driven level while enabled.
-  genvar pin_index;
-  generate
-    for (pin_index = 0; pin_index < IR_NUM_BIDIR; pin_index = pin_index + 1) begin : g_pad
-      assign pad_bidir_in_i[pin_index] = pad_bidir_en_o[pin_index] ?
-          pad_bidir_out_o[pin_index] : ir_board_bidir[pin_index];
-    end
-  endgenerate
-
-  // The netlist is mapped in the default configuration and has no parameters.
-  imp_bscan u_dut (
-      .tck_i           (tck_i),
-      .tms_i           (tms_i),
-      .tdi_i           (tdi_i),
-      .trst_ni         (trst_ni),
-      .tdo_o           (tdo_o),
-      .tdo_oe_o        (tdo_oe_o),
-      .pad_in_i        (pad_in_i),
-      .core_in_o       (core_in_o),
-      .core_out_i      (core_out_i),
-      .core_out_en_i   (core_out_en_i),
-      .pad_out_o       (pad_out_o),
-      .pad_out_en_o    (pad_out_en_o),
-      .core_bidir_out_i(core_bidir_out_i),
-      .core_bidir_en_i (core_bidir_en_i),
-      .core_bidir_in_o (core_bidir_in_o),
-      .pad_bidir_in_i  (pad_bidir_in_i),
-      .pad_bidir_out_o (pad_bidir_out_o),
-      .pad_bidir_en_o  (pad_bidir_en_o)
-  );
-
-  // Every control and pin output of the block, in one vector: pad_out_o, pad_out_en_o,
-  // pad_bidir_out_o, pad_bidir_en_o, core_in_o, core_bidir_in_o and tdo_oe_o.
-  wire [18:0] ir_outputs = {
-    pad_out_o, pad_out_en_o, pad_bidir_out_o, pad_bidir_en_o, core_in_o, core_bidir_in_o, tdo_oe_o
-  };
-
-  function integer ir_position_of;
-    input integer cell_index;
-    integer position;
-    begin
-      ir_position_of = -1;
-      for (position = 0; position < IR_L; position = position + 1) begin
-        if (IR_CHAIN_ORDER[8*position+:8] == cell_index) ir_position_of = position;
-      end
-    end
-  endfunction
+  localparam [GB_NUM_OUT-1:0] IR_CORE_OUT_A = 4'b0110;
+  localparam [GB_NUM_OUT-1:0] IR_CORE_OUT_B = 4'b1001;
 
   // Expected outputs ("Pin muxes"): in function the core's values (enable cell 0 serves
   // every output); with extest set, the update stage. The bidirectional pads' feedback is
   // taken from the expected drive and the board levels; tdo_oe_o is 0 in every check here.
   function [18:0] ir_expected_outputs;
     input extest;
-    input [IR_L-1:0] update_stage;
-    reg     [  IR_NUM_OUT-1:0] out_data;
-    reg     [  IR_NUM_OUT-1:0] out_en;
-    reg     [IR_NUM_BIDIR-1:0] bidir_data;
-    reg     [IR_NUM_BIDIR-1:0] bidir_en;
-    reg     [IR_NUM_BIDIR-1:0] bidir_pin;
+    input [GB_L-1:0] update_stage;
+    reg     [  GB_NUM_OUT-1:0] out_data;
+    reg     [  GB_NUM_OUT-1:0] out_en;
+    reg     [GB_NUM_BIDIR-1:0] bidir_data;
+    reg     [GB_NUM_BIDIR-1:0] bidir_en;
+    reg     [GB_NUM_BIDIR-1:0] bidir_pin;
     integer                    index;
     begin
-      for (index = 0; index < IR_NUM_OUT; index = index + 1) begin
-        out_data[index] = extest ? update_stage[ir_position_of(IR_CELL_OUT+index)] :
+      for (index = 0; index < GB_NUM_OUT; index = index + 1) begin
+        out_data[index] = extest ? update_stage[gb_position_of(GB_CELL_OUT+index)] :
             core_out_i[index];
-        out_en[index] = extest ? update_stage[ir_position_of(IR_CELL_OUT_EN)] : core_out_en_i[0];
+        out_en[index] = extest ? update_stage[gb_position_of(GB_CELL_OUT_EN)] : core_out_en_i[0];
       end
-      for (index = 0; index < IR_NUM_BIDIR; index = index + 1) begin
-        bidir_data[index] = extest ? update_stage[ir_position_of(IR_CELL_BIDIR+2*index)] :
+      for (index = 0; index < GB_NUM_BIDIR; index = index + 1) begin
+        bidir_data[index] = extest ? update_stage[gb_position_of(GB_CELL_BIDIR+2*index)] :
             core_bidir_out_i[index];
-        bidir_en[index] = extest ? update_stage[ir_position_of(IR_CELL_BIDIR+2*index+1)] :
+        bidir_en[index] = extest ? update_stage[gb_position_of(GB_CELL_BIDIR+2*index+1)] :
             core_bidir_en_i[index];
-        bidir_pin[index] = bidir_en[index] ? bidir_data[index] : ir_board_bidir[index];
+        bidir_pin[index] = bidir_en[index] ? bidir_data[index] : gb_board_bidir[index];
       end
       ir_expected_outputs = {out_data, out_en, bidir_data, bidir_en, pad_in_i, bidir_pin, 1'b0};
     end
@@ -154,19 +76,19 @@ module tb_gate_imp_bscan_reset;
     reg     [18:0] expected;
     integer        bit_index;
     begin
-      expected         = ir_expected_outputs(1'b0, {IR_L{1'b0}});
+      expected         = ir_expected_outputs(1'b0, {GB_L{1'b0}});
       ir_window_checks = ir_window_checks + 1;
       for (bit_index = 0; bit_index < 19; bit_index = bit_index + 1) begin
-        if (ir_outputs[bit_index] !== 1'b0 && ir_outputs[bit_index] !== 1'b1) begin
+        if (gb_outputs[bit_index] !== 1'b0 && gb_outputs[bit_index] !== 1'b1) begin
           if (ir_unknown < 20) begin
-            $display("FAIL %0s: outputs %b have bit %0d at %b, at %0t ps", ir_phase, ir_outputs,
-                     bit_index, ir_outputs[bit_index], $time);
+            $display("FAIL %0s: outputs %b have bit %0d at %b, at %0t ps", ir_phase, gb_outputs,
+                     bit_index, gb_outputs[bit_index], $time);
           end
           ir_unknown = ir_unknown + 1;
-        end else if (ir_outputs[bit_index] !== expected[bit_index]) begin
+        end else if (gb_outputs[bit_index] !== expected[bit_index]) begin
           if (ir_wrong < 20) begin
             $display("FAIL %0s: outputs %b, expected %b (function), at %0t ps", ir_phase,
-                     ir_outputs, expected, $time);
+                     gb_outputs, expected, $time);
           end
           ir_wrong = ir_wrong + 1;
         end
@@ -185,7 +107,7 @@ module tb_gate_imp_bscan_reset;
   // Inside a window every output is compared a settling time after each TCK edge, each
   // trst_ni change and each change of an input driven by the bench.
   always @(tck_i or trst_ni or pad_in_i or core_out_i or core_out_en_i or core_bidir_out_i or
-           core_bidir_en_i or ir_board_bidir) begin
+           core_bidir_en_i or gb_board_bidir) begin
     #(IR_SETTLE);
     if (ir_window) ir_check_outputs;
   end
@@ -193,7 +115,7 @@ module tb_gate_imp_bscan_reset;
   // Precondition of a reset: the pins are driven from a pattern, not in function.
   task ir_expect_pattern;
     input [8*40-1:0] what;
-    input [IR_L-1:0] pattern;
+    input [GB_L-1:0] pattern;
     input tdo_oe;
     reg [18:0] expected;
     begin
@@ -201,12 +123,12 @@ module tb_gate_imp_bscan_reset;
       expected    = ir_expected_outputs(1'b1, pattern);
       expected[0] = tdo_oe;
       ir_checks   = ir_checks + 1;
-      if (ir_outputs !== expected) begin
-        $display("FAIL %0s: outputs %b, expected %b, at %0t ps", what, ir_outputs, expected, $time);
+      if (gb_outputs !== expected) begin
+        $display("FAIL %0s: outputs %b, expected %b, at %0t ps", what, gb_outputs, expected, $time);
         ir_wrong = ir_wrong + 1;
       end
       ir_checks = ir_checks + 1;
-      if (ir_outputs === ir_expected_outputs(1'b0, {IR_L{1'b0}})) begin
+      if (gb_outputs === ir_expected_outputs(1'b0, {GB_L{1'b0}})) begin
         $display("FAIL %0s: pins already equal the function values, at %0t ps", what, $time);
         ir_wrong = ir_wrong + 1;
       end
@@ -238,7 +160,7 @@ module tb_gate_imp_bscan_reset;
 
   task ir_shift;
     input integer length;
-    input [IR_L-1:0] data_in;
+    input [GB_L-1:0] data_in;
     integer bit_index;
     begin
       for (bit_index = 0; bit_index < length; bit_index = bit_index + 1) begin
@@ -263,12 +185,12 @@ module tb_gate_imp_bscan_reset;
 
   // From Run-Test/Idle through a full boundary scan and Update-DR back to Run-Test/Idle.
   task ir_dr_scan;
-    input [IR_L-1:0] data_in;
+    input [GB_L-1:0] data_in;
     begin
       ir_tck_step(1'b1, 1'b0);
       ir_tck_step(1'b0, 1'b0);
       ir_tck_step(1'b0, 1'b0);
-      ir_shift(IR_L, data_in);
+      ir_shift(GB_L, data_in);
       ir_tck_step(1'b1, 1'b0);
       ir_tck_step(1'b0, 1'b0);
     end
@@ -281,7 +203,7 @@ module tb_gate_imp_bscan_reset;
   always @(negedge tck_i) begin
     if (ir_traffic) begin
       #(IR_PIN_DELAY);
-      {pad_in_i, core_out_i, core_out_en_i, core_bidir_out_i, core_bidir_en_i, ir_board_bidir} =
+      {pad_in_i, core_out_i, core_out_en_i, core_bidir_out_i, core_bidir_en_i, gb_board_bidir} =
           $random(ir_seed);
     end
   end
@@ -289,8 +211,8 @@ module tb_gate_imp_bscan_reset;
   // Core values steady for a preload: outputs and bidirectional data the complement of
   // the pattern, enables 0, board levels equal to the core's bidirectional data.
   task ir_hold_core;
-    input [IR_NUM_OUT-1:0] core_out;
-    input [IR_NUM_BIDIR-1:0] bidir;
+    input [GB_NUM_OUT-1:0] core_out;
+    input [GB_NUM_BIDIR-1:0] bidir;
     begin
       ir_traffic = 1'b0;
       @(negedge tck_i);
@@ -300,7 +222,7 @@ module tb_gate_imp_bscan_reset;
       core_out_en_i    = 1'b0;
       core_bidir_out_i = bidir;
       core_bidir_en_i  = 2'b00;
-      ir_board_bidir   = bidir;
+      gb_board_bidir   = bidir;
     end
   endtask
 
@@ -337,7 +259,7 @@ module tb_gate_imp_bscan_reset;
     core_out_en_i    = 1'b0;
     core_bidir_out_i = 2'b00;
     core_bidir_en_i  = 2'b00;
-    ir_board_bidir   = 2'b00;
+    gb_board_bidir   = 2'b00;
 
     // 1. From X with TCK running and TMS high: the power-on reset asserted between edges,
     // checked at once (no TCK edge yet) and for the periods it is held, then released.
