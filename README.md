@@ -25,7 +25,7 @@ yet built are in [doc/known-issues.rst](doc/known-issues.rst).
 | `rtl/` | the design, one module per file; `rtl/imp_watch.f` is the file list, `rtl/imp_watch_defs.vh` the shared constants; the boundary-scan companion imp_bscan (`ib_` units) has `rtl/imp_bscan.f` and `rtl/imp_bscan_defs.vh`, its specification `doc/bscan.rst` and its BSDL `doc/imp_bscan.bsd` |
 | `verif/checkers/` | SystemVerilog assertion checkers, bound to the units; `verif/checkers.f` lists them |
 | `tests/unit/`, `tests/top/` | C++ testbenches on Verilator, one folder per test with its `test.mk` |
-| `tests/common/` | scheduler, drivers and the C++ reference model shared by the tests |
+| `tests/common/` | scheduler, drivers, the OpenOCD remote_bitbang server (`iw_bitbang.h`), the unit benches' clock and reset loop (`iw_unit_clock.h`) and the C++ reference model shared by the tests; `tests/gate/` holds the gate-level benches of `make pnr` and `make pnr-imp_bscan`, with `gate_bscan_pins.vh` the imp_bscan benches' pins and netlist instance |
 | `tests/cases/` | the named runs of each test (seeds and arguments), and the test inputs |
 | `scripts/` | the run tally and the elaboration check |
 | `.ci/run` | the CI entry |
