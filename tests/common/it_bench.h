@@ -163,6 +163,16 @@ class Bench {
              "model self-check: segment %d log and RAM views differ (%zu, %zu entries)", seg,
              want.size(), want_ram.size());
     uint32_t len = model.seg(seg).len();
+    const it::SegInfo info = model.seg(seg);
+    // The segment may be reopened (RING) or cleared (ARM) while it is read; the window
+    // then shows END, which every access's compare checks; the entry compare stops.
+    auto changed = [&] {
+      const it::SegInfo& now = model.seg(seg);
+      bool same = now.closed == info.closed && now.triggered == info.triggered &&
+                  now.trig_off == info.trig_off && now.len() == info.len();
+      if (!same) ++reads_cut_;
+      return !same;
+    };
     write(it::reg::kRdPtr, it::reg::rd_ptr(seg, 0));
     uint64_t ptr_edge = cyc_;
     for (uint32_t i = 0; i <= len && alive(); ++i) {
@@ -170,8 +180,8 @@ class Bench {
       uint64_t start = cyc_;
       for (;;) {
         w0 = read(it::reg::kRdData);
+        if (changed() || !alive()) return got;
         if (w0 & (it::reg::kRdReady | it::reg::kRdEnd)) break;
-        if (!alive()) return got;
         if (cyc_ - start > poll_limit) {
           chk.fail("segment %d entry %u: READY and END still 0 after %llu clocks", seg, i,
                    (unsigned long long)poll_limit);
@@ -200,6 +210,7 @@ class Bench {
       e.addr = read(it::reg::kRdData);
       e.data = read(it::reg::kRdData);
       ptr_edge = cyc_;
+      if (changed()) return got;
       got.push_back(e);
       ++entries_read_;
       if (i < want.size() && !(e == want[i]))
@@ -220,6 +231,8 @@ class Bench {
                 (unsigned long long)cyc_, (unsigned long long)model.stored(),
                 (unsigned long long)model.triggers(), (unsigned long long)entries_read_,
                 (unsigned long long)polls_);
+    if (reads_cut_)
+      std::printf("MEASURE segment_reads_cut_by_reopen=%llu\n", (unsigned long long)reads_cut_);
     if (entries_read_)
       std::printf("MEASURE ready_latency_min=%llu ready_latency_max=%llu\n",
                   (unsigned long long)ready_latency_min_, (unsigned long long)ready_latency_max_);
@@ -261,7 +274,7 @@ class Bench {
   uint64_t cyc_ = 0, resets_ = 0, mismatches_ = 0;
 
  public:
-  uint64_t entries_read_ = 0, polls_ = 0;
+  uint64_t entries_read_ = 0, polls_ = 0, reads_cut_ = 0;
   uint64_t ready_latency_min_ = ~uint64_t(0), ready_latency_max_ = 0;
 };
 

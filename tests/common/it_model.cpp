@@ -189,6 +189,7 @@ void Model::capture(const St& o, bool& stored, bool& cfg_err_ev, bool& missed_ev
       if (edges & reg::kTselBreak) {
         ++cover_[kCovSrcBreak];
         if (armed_with_break_high_) ++cover_[kCovLevelAtArm];
+        armed_with_break_high_ = false;
       }
       for (int w = 0; w < 3; ++w)
         if ((edges >> (reg::kTselWpLsb + w)) & 1u) ++cover_[kCovSrcWp0 + w];
@@ -207,7 +208,6 @@ void Model::capture(const St& o, bool& stored, bool& cfg_err_ev, bool& missed_ev
       }
     }
   }
-  if (o.src_now & reg::kTselBreak) armed_with_break_high_ = false;
   // 3. Store.
   if ((n.state == kPre || n.state == kPost) && o.s1_valid) {
     bool all = (o.qual_ctrl & reg::kQualAll) != 0;

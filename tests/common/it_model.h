@@ -105,6 +105,8 @@ class Model {
   int segments() const { return 1 << s_.wk_seg_log2; }
   int seg_len() const { return cfg_.depth >> s_.wk_seg_log2; }
   int cur_seg() const { return s_.cur; }
+  uint32_t pre_cnt() const { return s_.pre_cnt; }
+  uint32_t post_cnt() const { return s_.post_cnt; }
   const SegInfo& seg(int s) const { return s_.table[s]; }
   bool missed() const { return s_.missed; }
   bool cfg_err() const { return s_.cfg_err; }
