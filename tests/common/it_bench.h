@@ -101,6 +101,8 @@ class Bench {
     else
       model.reset();
     if (rst_n_ && release_edges_ < 2) ++release_edges_;
+    if (trace_)
+      std::printf("TRACE %llu model %s\n", (unsigned long long)cyc_, model.debug().c_str());
     ctx_->time(cyc_ * 2000 + 1000);
     top_->clk_i = 0;
     top_->eval();

@@ -2,6 +2,8 @@
 // it_model.h for the interface. The capture step follows "Capture step" line by line.
 #include "it_model.h"
 
+#include <cstdio>
+
 namespace it {
 
 const char* const kCoverNames[kCovCount] = {
@@ -280,8 +282,8 @@ uint32_t Model::read_value(bool valid, bool write, uint32_t addr) const {
              (uint32_t(log2_of(cfg_.seg_max)) << 16) | (uint32_t(cfg_.ts_w) << 24);
     case reg::kRdPtr: return reg::rd_ptr(s.ptr_seg, s.ptr_index);
     case reg::kRdData:
-      if (s.word == 1) return s.window.addr;
-      if (s.word == 2) return s.window.data;
+      if (s.word == 1) return s.out_addr;
+      if (s.word == 2) return s.out_data;
       if (!ready) return s.end_q ? reg::kRdEnd : 0;
       return reg::kRdReady | (s.window.gap ? reg::kRdGap : 0) |
              (s.window.delta << reg::kRdDeltaLsb) | (s.window.ctrl & 31u);
@@ -364,7 +366,11 @@ uint32_t Model::step(const Inputs& in) {
     ptr_change = true;
   } else if (rd && addr == reg::kRdData) {
     if (o.word == 0) {
-      if (o.held && !o.end_q) word = 1;
+      if (o.held && !o.end_q) {
+        word = 1;
+        s_.out_addr = o.window.addr;
+        s_.out_data = o.window.data;
+      }
     } else if (o.word == 1) {
       word = 2;
     } else {
@@ -404,6 +410,18 @@ uint32_t Model::step(const Inputs& in) {
                (o.pin_sync1 ? reg::kTselPin : 0);
   s_.pin_sync1 = in.trig_pin;
   return rdata;
+}
+
+std::string Model::debug() const {
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "state %d cur %d off %u pre %u post %u dist %u%s | ptr %d:%u held %d word %d "
+                "end %d/%d fetch %d%d stored %d closed %d%d%d%d",
+                s_.state, s_.cur, s_.off, s_.pre_cnt, s_.post_cnt, s_.dist, s_.dist_gap ? "g" : "",
+                s_.ptr_seg, s_.ptr_index, s_.held, s_.word, s_.end_valid, s_.end_q,
+                s_.fetch1.valid, s_.fetch2.valid, stored_last_, s_.table[0].closed,
+                s_.table[1].closed, s_.table[2].closed, s_.table[3].closed);
+  return text;
 }
 
 std::vector<Entry> Model::seg_entries_ram(int seg) const {

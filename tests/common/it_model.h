@@ -123,6 +123,7 @@ class Model {
   uint64_t edges() const { return edges_; }
   bool stored_last() const { return stored_last_; }  // the last edge stored a slot
   uint64_t cover(int c) const { return cover_[c]; }
+  std::string debug() const;  // one line of the state, for traces
 
  private:
   struct Pending {  // a window fetch in flight
@@ -159,6 +160,9 @@ class Model {
     bool end_valid = false, end_q = false;
     uint64_t gen = 0;
     Entry window;
+    // A and D of the entry whose word 0 was read: words 1 and 2 return these even if
+    // the window is cleared and refilled meanwhile ("Readout": its own A and D).
+    uint32_t out_addr = 0, out_data = 0;
     Pending fetch1, fetch2;  // in the RAM input flops, and being read by the RAM
   };
 
