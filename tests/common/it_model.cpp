@@ -336,22 +336,31 @@ uint32_t Model::step(const Inputs& in) {
   s_.missed = missed_ev || (o.missed && !clr_missed);
 
   // "Readout": the fetch pipeline (RAM input flops, RAM read, window), then the accesses.
-  const bool ptr_closed = seg_closed(o, o.ptr_seg);
+  // A step that changed the pointer's segment's table entry clears HELD on the next edge
+  // and drops a fetch in flight; the next fetch waits one more clock.
+  for (int seg = 0; seg < 16; ++seg) {
+    const SegInfo& a = o.table[seg];
+    const SegInfo& n = s_.table[seg];
+    s_.touch[seg] = a.closed != n.closed || a.triggered != n.triggered ||
+                    a.trig_off != n.trig_off || a.pre_valid != n.pre_valid ||
+                    a.post_done != n.post_done;
+  }
+  const bool touched = o.touch[o.ptr_seg & 15];
   bool held = o.held;
-  if (o.fetch2.valid && o.fetch2.gen == o.gen && ptr_closed) {
+  s_.fetch2 = o.fetch1;
+  s_.fetch1 = Pending{};
+  if (touched) {
+    if (o.held && o.wk_ring && !seg_closed(o, o.ptr_seg)) ++cover_[kCovReadReopened];
+    held = false;
+    s_.fetch2 = Pending{};
+  } else if (o.fetch2.valid && o.fetch2.gen == o.gen) {
     held = true;
     s_.window = o.fetch2.entry;
     if (edges_ - ptr_change_edge_ == 4) ++cover_[kCovReadyLatency5];
   }
-  if (!ptr_closed) {
-    if (o.held) ++cover_[kCovReadReopened];
-    held = false;
-  }
-  s_.fetch2 = o.fetch1;
-  s_.fetch1 = Pending{};
   bool in_flight = (o.fetch1.valid && o.fetch1.gen == o.gen) ||
                    (o.fetch2.valid && o.fetch2.gen == o.gen);
-  if (!o.held && o.end_valid && !o.end_q && !stored && !in_flight) {
+  if (!o.held && o.word == 0 && o.end_valid && !o.end_q && !stored && !in_flight && !touched) {
     s_.fetch1.valid = true;
     s_.fetch1.gen = o.gen;
     s_.fetch1.entry = ram_[entry_addr(o, o.ptr_seg, o.ptr_index)];

@@ -157,7 +157,12 @@ class Model {
     uint32_t ptr_index = 0;
     bool held = false;
     int word = 0;
-    bool end_valid = false, end_q = false;
+    // END resets to 1 (no segment is closed) and valid; a pointer change makes it
+    // "not yet evaluated" (0) for one clock.
+    bool end_valid = true, end_q = true;
+    // Per segment: the previous step changed its table entry (an ARM's clear, an open,
+    // a close); clears HELD and drops a fetch in flight, and delays the next fetch.
+    bool touch[16] = {};
     uint64_t gen = 0;
     Entry window;
     // A and D of the entry whose word 0 was read: words 1 and 2 return these even if
