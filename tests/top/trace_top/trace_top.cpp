@@ -554,6 +554,45 @@ void read_during_capture(Test& t) {
            "no read was starved for over 100 clocks by capture on every clock");
 }
 
+// Table cleared by ARM during readout ("Errors and corners"): the ARM's step lands on
+// the edge at which the window issues its fetch (RD_PTR written, then ARM on the next
+// clock, the bus idle); the fetch is dropped, HELD stays 0 and END reads 1. With
+// +seg_log2 the new run has another segment count, so the pointer's segment may lie
+// beyond the new S.
+void arm_during_fetch(Test& t) {
+  Bench& b = t.b;
+  Bench::Setup s;
+  s.seg_log2 = 3;
+  s.pre = 4;
+  s.post = 4;
+  s.trig_sel = 0;
+  t.trig.enabled = false;
+  b.configure(s);
+  b.command(kCtlArm);
+  for (int seg = 0; seg < 8 && b.alive(); ++seg) {
+    b.idle(20);
+    b.command(kCtlTrig);
+    t.run_until([&] { return b.model.seg(seg).closed; }, 20000, "a segment to close");
+  }
+  IW_CHECK(b.chk, b.model.state() == it::kFull, "not FULL after eight triggers");
+  const int new_log2 = int(b.args.num("seg_log2", 0));
+  const int seg = int(b.args.num("seg", 3));
+  b.bus_gen = [](it::Inputs& in) { in.bus_valid = false; };
+  b.write(kConfig, uint32_t(new_log2));
+  b.idle(3);
+  b.write(kRdPtr, rd_ptr(seg, 1));  // lands at E; the fetch enters the RAM flops at E+2
+  b.command(kCtlArm);               // lands at E+1; its step is at E+2
+  for (int i = 0; i < 8 && b.alive(); ++i) {
+    uint32_t w0 = b.read(kRdData);
+    if (i >= 2)
+      IW_CHECK(b.chk, w0 == kRdEnd, "read %d after the ARM: word 0 0x%08X, expected END", i, w0);
+  }
+  IW_CHECK(b.chk, (b.status() & 7u) == it::kPre, "the ARM was not accepted");
+  b.command(kCtlStop);
+  b.idle(2);
+  t.read_all_closed();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -568,6 +607,7 @@ int main(int argc, char** argv) {
   else if (mode == "ts_saturation") ts_saturation(t);
   else if (mode == "reset") reset_in_operation(t);
   else if (mode == "read_during_capture") read_during_capture(t);
+  else if (mode == "arm_during_fetch") arm_during_fetch(t);
   else t.b.chk.fail("unknown mode '%s'", mode.c_str());
   return t.b.finish();
 }
