@@ -112,6 +112,7 @@ class Model {
   bool cfg_err() const { return s_.cfg_err; }
   bool ready() const { return s_.held && !s_.end_q; }
   bool end() const { return s_.end_q; }
+  bool fetch_in_flight() const { return s_.fetch1.valid || s_.fetch2.valid; }
   uint32_t ts_max() const { return (1u << cfg_.ts_w) - 1u; }
   // The entries the specification says segment s holds, oldest first: from the RAM at
   // the addresses of "Consequences", and independently from the model's own list of

@@ -474,8 +474,11 @@ void reset_in_operation(Test& t) {
       b.idle(5);
       IW_CHECK(b.chk, b.model.state() == it::kPost, "not in POST before the reset");
     } else {
+      // Reset with the window's fetch in the RAM pipeline: the pointer written, then the
+      // clocks until the model has the fetch in flight.
       b.write(kRdPtr, rd_ptr(0, 0));
-      b.idle(2);  // the fetch is in the RAM pipeline now (no writes from a stopped bus)
+      for (int i = 0; i < 50 && !b.model.fetch_in_flight() && b.alive(); ++i) b.idle(1);
+      IW_CHECK(b.chk, b.model.fetch_in_flight(), "no fetch in flight before the reset");
     }
     b.set_reset(false);
     b.idle(b.rng.range(1, 4));
