@@ -30,7 +30,7 @@ int main(int argc, char** argv) {
   itb::BusTraffic bus(b.rng, b.model.ts_max());
   itb::TrigTraffic trig(b.rng);
   trig.rate = b.args.real("trig_rate", 0.01);
-  bus.p_long_gap = 0.05;
+  bus.p_long_gap = b.args.real("p_long_gap", 0.05);
   b.bus_gen = [&](it::Inputs& in) { bus(in); };
   b.trig_gen = [&](it::Inputs& in) { trig(in); };
   const uint64_t cycles = b.args.num("cycles", 200000);
@@ -104,7 +104,9 @@ int main(int argc, char** argv) {
     } else if (r < 965) {
       // A whole closed segment through the window, with capture going on.
       for (int seg = 0; seg < IT_SEG_MAX; ++seg)
-        if (b.model.seg(seg).closed && seg != b.model.cur_seg() && b.rng.chance(0.5)) {
+        if (b.model.seg(seg).closed && b.rng.chance(0.5) &&
+            (seg != b.model.cur_seg() ||
+             (b.model.state() != it::kPre && b.model.state() != it::kPost))) {
           b.read_segment(seg, 100000);
           break;
         }
