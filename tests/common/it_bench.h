@@ -291,12 +291,14 @@ class BusTraffic {
   bool seq_data = false;
   bool every_clock = false;
   uint32_t addr_base = 0, addr_rand_mask = 0xFFFFFFFFu;
+  bool hold_idle = false;  // no valid slot while set
   uint64_t sent = 0;
   void operator()(it::Inputs& in) {
     in.bus_valid = false;
     in.addr = uint32_t(rng_.bits(32));
     in.data = uint32_t(rng_.bits(32));
     in.ctrl = uint32_t(rng_.bits(5));
+    if (hold_idle) return;
     if (!every_clock) {
       if (gap_ > 0) {
         --gap_;
@@ -335,8 +337,16 @@ class TrigTraffic {
   explicit TrigTraffic(iw::Rng& rng) : rng_(rng) {}
   double rate = 0.002;
   bool enabled = true;
+  bool pin_random = true;  // PIN changed at random; else only by toggle_pin()
+  bool hold = false;       // every source keeps its level, no WP pulse
+  void toggle_pin() { pin_toggle_ = true; }
   void operator()(it::Inputs& in) {
     in.trig_wp = 0;
+    if (pin_toggle_) {
+      in.trig_pin = !in.trig_pin;
+      pin_toggle_ = false;
+    }
+    if (hold) return;
     if (!enabled) {
       in.trig_break = false;
       in.trig_pin = false;
@@ -350,12 +360,13 @@ class TrigTraffic {
     }
     for (int w = 0; w < 3; ++w)
       if (rng_.chance(rate)) in.trig_wp |= 1u << w;
-    if (rng_.chance(rate)) in.trig_pin = !in.trig_pin;
+    if (pin_random && rng_.chance(rate)) in.trig_pin = !in.trig_pin;
   }
 
  private:
   iw::Rng& rng_;
   uint64_t break_hold_ = 0;
+  bool pin_toggle_ = false;
 };
 
 }  // namespace itb

@@ -47,7 +47,28 @@ int main(int argc, char** argv) {
   bus.addr_base = qual_addr;
   bus.addr_rand_mask = 0x3u;
 
+  // With +pin_quiet, PIN changes only inside quiet windows: the bus idle, no register
+  // access and every other source steady from 4 clocks before the change to 12 after.
+  // There a trigger one slot later (the synchronizer resolving late under
+  // +iw_sync_jitter, "Trigger" and "Bus sample and capture pipeline") leaves the same
+  // state by the window's end, so the model's nominal latency still predicts every
+  // access. Such a run checks that the PIN trigger lands inside the window, not its
+  // exact slot; the runs without the plusarg check the exact slot.
+  const bool pin_quiet = b.args.num("pin_quiet", 0) != 0;
+  uint64_t quiet_windows = 0;
+  trig.pin_random = !pin_quiet;
   while (b.alive() && b.cycle() < cycles) {
+    if (pin_quiet && b.rng.chance(0.01)) {
+      bus.hold_idle = true;
+      trig.hold = true;
+      b.idle(4);
+      trig.toggle_pin();
+      b.idle(13);
+      bus.hold_idle = false;
+      trig.hold = false;
+      ++quiet_windows;
+      continue;
+    }
     if (rst_rate > 0 && b.rng.chance(rst_rate)) {
       b.set_reset(false);
       b.idle(b.rng.range(1, 3));
@@ -115,6 +136,11 @@ int main(int argc, char** argv) {
       b.idle(b.rng.range(1, 40));
       bus.every_clock = false;
     }
+  }
+  if (pin_quiet) {
+    std::printf("MEASURE pin_quiet_windows=%llu\n", (unsigned long long)quiet_windows);
+    IW_CHECK(b.chk, quiet_windows > 0 && b.model.cover(it::kCovSrcPin) > 0,
+             "no PIN trigger in a quiet window");
   }
   return b.finish();
 }
