@@ -308,7 +308,6 @@ uint32_t Model::step(const Inputs& in) {
   uint32_t rdata = read_value(in.reg_valid, in.reg_write, in.reg_addr);
   const uint32_t addr = in.reg_addr & 0xFFu;
   const bool wr = in.reg_valid && in.reg_write;
-  const bool rd = in.reg_valid && !in.reg_write;
 
   // Capture step of the slot sampled at the previous edge.
   bool stored = false, cfg_err_ev = false, missed_ev = false;
@@ -345,6 +344,24 @@ uint32_t Model::step(const Inputs& in) {
                     a.trig_off != n.trig_off || a.pre_valid != n.pre_valid ||
                     a.post_done != n.post_done;
   }
+  readout(o, in, stored);
+
+  // Sample stage: bus slot and trigger sources; PIN through its two-flop synchronizer.
+  s_.s1_valid = in.bus_valid;
+  s_.s1_addr = in.addr;
+  s_.s1_data = in.data;
+  s_.s1_ctrl = in.ctrl & 31u;
+  s_.src_prev = o.src_now;
+  s_.src_now = (in.trig_break ? reg::kTselBreak : 0) | ((in.trig_wp & 7u) << reg::kTselWpLsb) |
+               (o.pin_sync1 ? reg::kTselPin : 0);
+  s_.pin_sync1 = in.trig_pin;
+  return rdata;
+}
+
+// "Readout" for one edge, on the state `o` before it: the table, its touch flags and the
+// working segment count as they stand before the edge; `stored`: a write enters the RAM
+// input flops on this edge.
+void Model::readout(const St& o, const Inputs& in, bool stored) {
   const bool touched = o.touch[o.ptr_seg & 15];
   bool held = o.held;
   s_.fetch2 = o.fetch1;
@@ -360,20 +377,23 @@ uint32_t Model::step(const Inputs& in) {
   }
   bool in_flight = (o.fetch1.valid && o.fetch1.gen == o.gen) ||
                    (o.fetch2.valid && o.fetch2.gen == o.gen);
+  fetch_issued_ = false;
   if (!o.held && o.word == 0 && o.end_valid && !o.end_q && !stored && !in_flight && !touched) {
+    fetch_issued_ = true;
+    fetch_addr_ = entry_addr(o, o.ptr_seg, o.ptr_index);
     s_.fetch1.valid = true;
     s_.fetch1.gen = o.gen;
-    s_.fetch1.entry = ram_[entry_addr(o, o.ptr_seg, o.ptr_index)];
+    s_.fetch1.entry = ram_[fetch_addr_];
   }
   bool ptr_change = false;
   int word = o.word;
-  if (wr && addr == reg::kRdPtr) {
+  if (in.reg_valid && in.reg_write && (in.reg_addr & 0xFFu) == reg::kRdPtr) {
     s_.ptr_seg = int((in.reg_wdata >> reg::kRdPtrSegLsb) & 0xFu);
     s_.ptr_index = in.reg_wdata & 0xFFFFu;
     held = false;
     word = 0;
     ptr_change = true;
-  } else if (rd && addr == reg::kRdData) {
+  } else if (in.reg_valid && !in.reg_write && (in.reg_addr & 0xFFu) == reg::kRdData) {
     if (o.word == 0) {
       if (o.held && !o.end_q) {
         word = 1;
@@ -409,15 +429,19 @@ uint32_t Model::step(const Inputs& in) {
   starved_ = starving ? starved_ + 1 : 0;
   if (starved_ == 101) ++cover_[kCovReadStarved];
 
-  // Sample stage: bus slot and trigger sources; PIN through its two-flop synchronizer.
-  s_.s1_valid = in.bus_valid;
-  s_.s1_addr = in.addr;
-  s_.s1_data = in.data;
-  s_.s1_ctrl = in.ctrl & 31u;
-  s_.src_prev = o.src_now;
-  s_.src_now = (in.trig_break ? reg::kTselBreak : 0) | ((in.trig_wp & 7u) << reg::kTselWpLsb) |
-               (o.pin_sync1 ? reg::kTselPin : 0);
-  s_.pin_sync1 = in.trig_pin;
+}
+
+uint32_t Model::step_readout(const SegInfo* table, const bool* touch, int seg_log2, bool write_now,
+                             const Inputs& access) {
+  for (int seg = 0; seg < 16; ++seg) {
+    s_.table[seg] = seg < cfg_.seg_max ? table[seg] : SegInfo{};
+    s_.touch[seg] = seg < cfg_.seg_max && touch[seg];
+  }
+  s_.wk_seg_log2 = seg_log2;
+  const St o = s_;
+  ++edges_;
+  uint32_t rdata = read_value(access.reg_valid, access.reg_write, access.reg_addr);
+  readout(o, access, write_now);
   return rdata;
 }
 

@@ -126,6 +126,20 @@ class Model {
   uint64_t cover(int c) const { return cover_[c]; }
   std::string debug() const;  // one line of the state, for traces
 
+  // The readout alone ("Units", it_readout): one edge with the table, the previous
+  // step's touch flags and the working segment count given as they stand before the
+  // edge, `write_now` a capture write entering the RAM input flops on this edge, and
+  // the register access. Returns the read data as step() does.
+  uint32_t step_readout(const SegInfo* table, const bool* touch, int seg_log2, bool write_now,
+                        const Inputs& access);
+  bool fetch_issued() const { return fetch_issued_; }  // the last edge issued a fetch
+  uint32_t fetch_addr() const { return fetch_addr_; }
+  Entry& ram(uint32_t addr) { return ram_[addr % ram_.size()]; }
+  bool held() const { return s_.held; }
+  int word() const { return s_.word; }
+  int ptr_seg() const { return s_.ptr_seg; }
+  uint32_t ptr_index() const { return s_.ptr_index; }
+
  private:
   struct Pending {  // a window fetch in flight
     bool valid = false;
@@ -180,6 +194,7 @@ class Model {
   void open_seg(int seg);
   void close_seg(int seg, bool triggered, uint32_t trig_off, uint32_t pre_valid, uint32_t post);
   void advance();
+  void readout(const St& o, const Inputs& in, bool stored);
 
   Config cfg_;
   St s_;
@@ -188,6 +203,8 @@ class Model {
   uint32_t log_pos_[16] = {};             // per segment: log position of the trigger (or STOP)
   uint64_t edges_ = 0, stored_ = 0, triggers_ = 0;
   bool stored_last_ = false;
+  bool fetch_issued_ = false;
+  uint32_t fetch_addr_ = 0;
   uint64_t cover_[kCovCount] = {};
   // For cover points.
   uint64_t last_close_edge_ = 0, closes_ = 0;

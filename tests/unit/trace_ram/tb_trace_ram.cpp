@@ -5,42 +5,16 @@
 // window do. Random operations over a small address pool and the whole range.
 #include <cstdio>
 #include <memory>
-#include <type_traits>
 #include <vector>
 
 #include "Vit_ram_1p.h"
 #include "it_ram_model.h"
+#include "it_vl.h"
 #include "iw_sim.h"
 #include "verilated.h"
 
-namespace {
-
-// Verilator port types: up to 32 bits an integer, up to 64 a 64-bit integer, wider an
-// array of 32-bit words.
-template <class Port>
-void put(Port& port, const std::vector<uint32_t>& pieces) {
-  if constexpr (std::is_integral<Port>::value) {
-    uint64_t v = pieces.size() > 0 ? pieces[0] : 0;
-    if (sizeof(Port) > 4 && pieces.size() > 1) v |= uint64_t(pieces[1]) << 32;
-    port = Port(v);
-  } else {
-    for (size_t i = 0; i < pieces.size(); ++i) port[i] = pieces[i];
-  }
-}
-template <class Port>
-std::vector<uint32_t> get(const Port& port, int n) {
-  std::vector<uint32_t> out(size_t(n), 0);
-  if constexpr (std::is_integral<Port>::value) {
-    uint64_t v = uint64_t(port);
-    out[0] = uint32_t(v);
-    if (n > 1) out[1] = uint32_t(v >> 32);
-  } else {
-    for (int i = 0; i < n; ++i) out[size_t(i)] = port[size_t(i)];
-  }
-  return out;
-}
-
-}  // namespace
+using itv::get;
+using itv::put;
 
 int main(int argc, char** argv) {
   iw::Args args(argc, argv);
