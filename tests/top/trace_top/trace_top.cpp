@@ -463,6 +463,7 @@ void reset_in_operation(Test& t) {
                "%s: segment %d table not cleared", when, seg);
     IW_CHECK(b.chk, b.read(kRdData) == kRdEnd, "%s: window not empty with END", when);
   };
+  uint64_t resets_in_post = 0, resets_in_fetch = 0;
   for (int pass = 0; pass < 2 && b.alive(); ++pass) {
     b.configure(s);
     b.command(kCtlArm);
@@ -480,12 +481,16 @@ void reset_in_operation(Test& t) {
       for (int i = 0; i < 50 && !b.model.fetch_in_flight() && b.alive(); ++i) b.idle(1);
       IW_CHECK(b.chk, b.model.fetch_in_flight(), "no fetch in flight before the reset");
     }
+    if (pass == 0 && b.model.state() == it::kPost) ++resets_in_post;
+    if (pass == 1 && b.model.fetch_in_flight()) ++resets_in_fetch;
     b.set_reset(false);
     b.idle(b.rng.range(1, 4));
     b.set_reset(true);
     b.idle(4);
     check_reset_values(pass == 0 ? "after reset in POST" : "after reset with a fetch in flight");
   }
+  std::printf("MEASURE rst_mid_capture=%llu rst_mid_prefetch=%llu\n",
+              (unsigned long long)resets_in_post, (unsigned long long)resets_in_fetch);
   s.qual_ctrl = kQualAll;
   b.configure(s);
   b.command(kCtlArm);
