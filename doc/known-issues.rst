@@ -9,7 +9,24 @@ its failure is reported as KNOWN-FAIL and kept out of the failed count.
 Failing tests
 =============
 
-None.
+The imp_trace runs below fail for one reason: the design's bound assertions
+``a_fetch_address`` (``imp_trace_chk``) and ``a_fetch_in_segment``
+(``it_readout_chk``) stop the run on the edge where an ARM that changes the segment
+count takes its step while the readout window issues a fetch for a segment outside the
+new geometry. Every register access before that edge matched the model; with those two
+checker files left out of the build the same runs pass (checked once, not part of
+``make test``).
+
+- ``test:trace_regs/s2``: ARM with a new segment count on a fetch edge:
+  the two assertions fail.
+- ``test:trace_regs/rst``: ARM with a new segment count on a fetch edge:
+  the two assertions fail.
+- ``test:trace_regs/long``: ARM with a new segment count on a fetch edge:
+  the two assertions fail.
+- ``test:trace_regs_min/s2``: ARM with a new segment count on a fetch edge:
+  the two assertions fail.
+- ``test:trace_top/arm_during_fetch_fewer_segs``: ARM with a new segment count on a
+  fetch edge: the two assertions fail.
 
 Missed targets
 ==============
@@ -26,6 +43,19 @@ Known weaknesses
 - imp_trace: the RAM wrapper maps only the 2048 x 78 shape to the ASAP7 macros;
   any other DEPTH or TS_W with ``IT_RAM_FAKERAM7`` stops elaboration instead of
   falling back to another macro or to flops.
+- imp_trace's specification gives the ARM's copy of the configuration two edges:
+  "Capture step" copies it in the step that clears the table, "Units" (``it_regs``,
+  ``rg_arm_wr_o``) on the access edge, a clock before that step. The failing runs
+  above come only when the ARM changes the segment count. Found from those runs.
+- imp_trace PIN trigger under ``+iw_sync_jitter`` (``trace_regs/pin_jitter``,
+  ``trace_regs_def/pin_jitter``): PIN changes only in quiet windows, so those runs
+  check that the trigger lands inside the window, not its slot; the runs without the
+  plusarg check the slot.
+- imp_trace model and tests do not cover a segment reopened and closed again within
+  two clocks while a fetch for it is in flight; the top test's read during capture
+  keeps its trigger rate low in RING so that a read ends before its segment is
+  reopened, and a read cut by a reopen stops its entry compare (``MEASURE
+  segment_reads_cut_by_reopen``), the access compare going on.
 - imp_trace: the behavioural RAM model's read data on a write clock is unchanged;
   the macros' behaviour there is not modelled. The design never reads on a write
   clock (checked by ``it_ram_arb_chk``), so no result depends on it.
@@ -60,11 +90,18 @@ Known weaknesses
 Not yet built
 =============
 
-- imp_trace (the bus trace buffer, "imp_trace: bus trace buffer specification") has
-  no unit, top or system tests and no C++ reference model in this tree yet; its RTL
-  has been run only through ``lint-imp_trace``, ``elab-imp_trace``,
-  ``sta-imp_trace``, ``pnr-imp_trace-check`` and the bound checkers of
-  ``verif/imp_trace_checkers.f``, which nothing in ``make test`` exercises yet.
+- imp_trace is tested in ``make test`` against a C++ reference model
+  (``tests/common/it_model.cpp``) by ``trace_ram`` and ``trace_ram_small``
+  (``it_ram_1p``), ``trace_readout`` and ``trace_readout_small`` (``it_readout``),
+  ``trace_regs``, ``trace_regs_min``, ``trace_regs_def``, ``trace_regs_seg1`` and
+  ``trace_regs_seg16`` (``imp_trace`` at five parameter sets) and ``trace_top``.
+  ``it_capture``, ``it_regs``, ``it_trig`` and ``it_bus_sample`` have no test at
+  their own ports: they are checked only through ``imp_trace``'s register port,
+  every access compared with the model on its edge.
+- No system test puts imp_watch and imp_trace in one testbench (the auxiliary
+  register port, ``break_o`` and ``trig_o`` into the trace buffer's triggers).
+- ``make coverage`` measures line and branch coverage of the files of
+  ``rtl/imp_watch.f`` only; imp_trace's RTL coverage is not measured.
 - imp_trace has no gate-level bench (``tests/gate/tb_gate_trace_*.v``), so
   ``pnr-imp_trace-gate``, and with it ``pnr-imp_trace``, fails by design until one
   is written (the macro's simulation model for it is
