@@ -33,8 +33,14 @@ settings `flow/imp_trace/`, its constraints `constraints/imp_trace.sdc`.
 
 `make lint` and `make elab` include `lint-imp_trace` and `elab-imp_trace` (four
 parameter sets each). Outside CI: `make sta-imp_trace` (as `make sta`, with the RAM
-macros' Liberty view) and `make pnr-imp_trace` (as `make pnr`). It has no tests in
-this tree yet (doc/known-issues.rst).
+macros' Liberty view) and `make pnr-imp_trace` (as `make pnr`). `make test` runs its
+tests against a C++ reference model written from the specification
+(`tests/common/it_model.cpp`): the RAM wrapper against a one-port RAM model
+(`trace_ram`), the readout unit with the table and RAM emulated around it
+(`trace_readout`), imp_trace with register traffic on every clock at five parameter
+sets (`trace_regs*`), and imp_trace through its register port with every closed
+segment read back, each corner of the specification's table and a read during
+capture (`trace_top`). The runs that fail are listed in doc/known-issues.rst.
 
 ## Layout
 
@@ -99,6 +105,8 @@ Each figure names the target that measured it; targets are the specification's.
 | RTL line / branch coverage | 90% / 90% | 100.0% (460/460) / 99.6% (228/229); 37 of 37 cover points | `make coverage` |
 | key control properties | proved | 7 units proved unbounded, every cover reached | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
+| imp_trace READY after a pointer change with no slot stored | E+5 at the earliest (specification, "Readout") | E+5 at the earliest, on every entry read | `make test` (trace_top) |
+| imp_trace slots dropped while a closed segment is read during capture | 0 | 0: every segment read whole holds consecutive slots (24 segments, 5,516 entries) | `make test` (trace_top read_during_capture, read_during_capture_ring) |
 | imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +142.4 ps | `make sta-imp_trace` |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4379 nets routed, 0 router DRC violations; setup +836.6 ps (WC) / +1028.9 ps (BC), hold +62.1 ps (WC) / +28.2 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 
