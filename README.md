@@ -105,8 +105,8 @@ Each figure names the target that measured it; targets are the specification's.
 | RTL line / branch coverage | 90% / 90% | 100.0% (460/460) / 99.6% (228/229); 37 of 37 cover points | `make coverage` |
 | key control properties | proved | 7 units proved unbounded, every cover reached | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
-| imp_trace READY after a pointer change with no slot stored | E+5 at the earliest (specification, "Readout") | E+5 at the earliest, on every entry read | `make test` (trace_top) |
-| imp_trace slots dropped while a closed segment is read during capture | 0 | 0: every segment read whole holds consecutive slots (24 segments, 5,516 entries) | `make test` (trace_top read_during_capture, read_during_capture_ring) |
+| imp_trace READY after a pointer change with no slot stored | E+5 at the earliest (specification, "Readout") | no entry READY before E+5, E+5 reached, in every trace_top run | `make test` (trace_top) |
+| imp_trace slots dropped while a closed segment is read during capture | 0 | 0: each of 95 reads (24 of whole segments, 5,516 entries) holds consecutive slots | `make test` (trace_top read_during_capture, read_during_capture_ring) |
 | imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +142.4 ps | `make sta-imp_trace` |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4379 nets routed, 0 router DRC violations; setup +836.6 ps (WC) / +1028.9 ps (BC), hold +62.1 ps (WC) / +28.2 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 
