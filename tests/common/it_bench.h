@@ -1,9 +1,8 @@
-// Testbench pieces for imp_trace alone: one clock, the bus, trigger and register
-// drivers, and a scoreboard that steps the reference model on every rising edge and
-// compares reg_rdata_o with it before every edge (every read, and 0 when no read).
-// Host-level routines read a segment through the data window as the specification's
-// "Readout" section describes. The including file defines IT_DEPTH, IT_SEG_MAX, IT_TS_W
-// (the parameters the test was built with) and includes its Verilated top first.
+// Bench pieces for imp_trace alone: clock, bus, trigger and register drivers, and a
+// scoreboard stepping the reference model on every edge and comparing reg_rdata_o with
+// it before each (every read, and 0 when no read); host routines read a segment through
+// the data window ("Readout"). The includer defines IT_DEPTH, IT_SEG_MAX and IT_TS_W as
+// built and includes its Verilated top first.
 #pragma once
 
 #include <verilated.h>

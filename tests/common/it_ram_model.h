@@ -1,9 +1,8 @@
-// Reference model of a one-port RAM with no write mask, as the trace buffer's
-// specification gives it ("RAM"): chip enable, write enable, address, write data and read
-// data; a write stores its word on the edge it is presented at, a read returns the
-// addressed word after that edge. The bench drives the inputs from its own flops (set
-// right after an edge) and samples the read data into its own flop on the next edge.
-// Words are kept as 32-bit pieces, least significant first, so any width fits.
+// Model of a one-port RAM with no write mask (trace buffer specification, "RAM"): a
+// write stores its word on the edge it is presented at, a read returns the addressed
+// word after that edge. The bench drives the inputs from its own flops right after an
+// edge and samples the read data into its own flop on the next edge. Words are kept as
+// 32-bit pieces, least significant first, so any width fits.
 #pragma once
 
 #include <cstdint>

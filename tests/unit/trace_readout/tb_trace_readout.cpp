@@ -1,10 +1,8 @@
-// it_readout alone against the reference model's readout ("Readout", "Units"): a random
-// segment table with its touch flags and segment count in place of the capture, random
-// capture writes taking the RAM port, the RAM input flops and a one-port RAM emulated
-// around it (grant = request and no write; the read enters the flops on the grant edge,
-// the RAM reads on the next), and pointer writes and RD_DATA reads as the register file
-// passes them on. Compared on every clock: READY, END, HELD, the word index and the word
-// a read returns, the pointer, and each grant with its address.
+// it_readout alone against the model's readout ("Readout", "Units"): a random segment
+// table with touch flags and segment count in place of the capture, random capture
+// writes on the RAM port, the RAM input flops and RAM emulated (grant = request and no
+// write; the RAM reads on the edge after the grant), pointer writes and RD_DATA reads.
+// Compared every clock: READY, END, HELD, W, the word read, the pointer, each grant.
 #include <algorithm>
 #include <cstdio>
 #include <memory>
