@@ -132,6 +132,10 @@ class Model {
   // the register access. Returns the read data as step() does.
   uint32_t step_readout(const SegInfo* table, const bool* touch, int seg_log2, bool write_now,
                         const Inputs& access);
+  // Rising edge of each trigger source at the slot now in the sample stage (bit 0 BREAK,
+  // 3:1 WP0..WP2, 4 PIN), and the sampled slot's valid ("Trigger", "Bus sample").
+  uint32_t source_edges() const { return s_.src_now & ~s_.src_prev & 0x1Fu; }
+  bool sample_valid() const { return s_.s1_valid; }
   bool fetch_issued() const { return fetch_issued_; }  // the last edge issued a fetch
   uint32_t fetch_addr() const { return fetch_addr_; }
   Entry& ram(uint32_t addr) { return ram_[addr % ram_.size()]; }
