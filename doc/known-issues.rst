@@ -93,10 +93,11 @@ Not yet built
 - imp_trace is tested in ``make test`` against a C++ reference model
   (``tests/common/it_model.cpp``) by ``trace_ram`` and ``trace_ram_small``
   (``it_ram_1p``), ``trace_readout`` and ``trace_readout_small`` (``it_readout``),
-  ``trace_trig`` (``it_trig`` and ``it_bus_sample``), ``trace_regs``,
+  ``trace_trig`` (``it_trig`` and ``it_bus_sample``), ``trace_ram_arb``
+  (``it_ram_arb``), ``trace_regs``,
   ``trace_regs_min``, ``trace_regs_def``, ``trace_regs_seg1`` and
   ``trace_regs_seg16`` (``imp_trace`` at five parameter sets) and ``trace_top``.
-  ``it_capture``, ``it_regs`` and ``it_ram_arb`` have no test at their own ports:
+  ``it_capture`` and ``it_regs`` have no test at their own ports:
   they are checked only through ``imp_trace``'s register port, every access
   compared with the model on its edge.
 - No system test puts imp_watch and imp_trace in one testbench (the auxiliary
