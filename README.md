@@ -38,9 +38,9 @@ tests against a C++ reference model written from the specification
 (`tests/common/it_model.cpp`): the RAM wrapper against a one-port RAM model
 (`trace_ram`), the readout unit with the table and RAM emulated around it
 (`trace_readout`), the trigger sources and bus sample stage (`trace_trig`), the RAM
-arbiter (`trace_ram_arb`), imp_trace with register traffic on every clock at five parameter
-sets (`trace_regs*`), and imp_trace through its register port with every closed
-segment read back, each corner of the specification's table and a read during
+arbiter (`trace_ram_arb`), imp_trace with register traffic on every clock at five
+parameter sets (`trace_regs*`), and imp_trace through its register port with every
+closed segment read back, each corner of the specification's table and a read during
 capture (`trace_top`). The runs that fail are listed in doc/known-issues.rst.
 
 ## Layout
