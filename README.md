@@ -33,8 +33,15 @@ settings `flow/imp_trace/`, its constraints `constraints/imp_trace.sdc`.
 
 `make lint` and `make elab` include `lint-imp_trace` and `elab-imp_trace` (four
 parameter sets each). Outside CI: `make sta-imp_trace` (as `make sta`, with the RAM
-macros' Liberty view) and `make pnr-imp_trace` (as `make pnr`). It has no tests in
-this tree yet (doc/known-issues.rst).
+macros' Liberty view) and `make pnr-imp_trace` (as `make pnr`). `make test` runs its
+tests against a C++ reference model written from the specification
+(`tests/common/it_model.cpp`): the RAM wrapper against a one-port RAM model
+(`trace_ram`), the readout unit with the table and RAM emulated around it
+(`trace_readout`), the trigger sources and bus sample stage (`trace_trig`), the RAM
+arbiter (`trace_ram_arb`), imp_trace with register traffic on every clock at five
+parameter sets (`trace_regs*`), and imp_trace through its register port with every
+closed segment read back, each corner of the specification's table and a read during
+capture (`trace_top`). The runs that fail are listed in doc/known-issues.rst.
 
 ## Layout
 
@@ -131,6 +138,8 @@ Each figure names the target that measured it; targets are the specification's.
 | imp_bscan worst setup slack, tck_i 20000 ps, slow corner, before placement | >= 0 | +123.9 ps (functional pin path, 200 ps bound) | `make sta-imp_bscan` |
 | imp_bscan place and route, ASAP7, default configuration | all nets routed, 0 DRC, no negative slack | 502 nets routed, 0 router DRC violations; setup +75.0 ps (WC) / +143.4 ps (BC), hold +79.2 ps (WC) / +36.3 ps (BC); the reset bench (from X, power-on reset and TRST_n) and the EXTEST bench pass on the synthesized and routed netlists | `make pnr-imp_bscan` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
+| imp_trace READY after a pointer change with no slot stored | E+5 at the earliest (specification, "Readout") | no entry READY before E+5, E+5 reached, in every trace_top run | `make test` (trace_top) |
+| imp_trace slots dropped while a closed segment is read during capture | 0 | 0: each of 95 reads (24 of whole segments, 5,516 entries) holds consecutive slots | `make test` (trace_top read_during_capture, read_during_capture_ring) |
 | imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +142.4 ps | `make sta-imp_trace` |
 | imp_trace place and route, ASAP7, defaults (two fakeram7_2048x39) | all nets routed, 0 DRC, no negative slack | 7060 nets routed, 0 router DRC violations; setup +254.9 ps (WC) / +667.4 ps (BC), hold +80.2 ps (WC) / +18.6 ps (BC); no gate-level bench yet, so `pnr-imp_trace-gate` fails | `make pnr-imp_trace` (its check step, `pnr-imp_trace-check`) |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4718 nets routed, 0 router DRC violations; setup +811.1 ps (WC) / +1018.7 ps (BC), hold +62.3 ps (WC) / +28.6 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
