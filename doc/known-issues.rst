@@ -9,24 +9,7 @@ its failure is reported as KNOWN-FAIL and kept out of the failed count.
 Failing tests
 =============
 
-The imp_trace runs below fail for one reason: the design's bound assertions
-``a_fetch_address`` (``imp_trace_chk``) and ``a_fetch_in_segment``
-(``it_readout_chk``) stop the run on the edge where an ARM that changes the segment
-count takes its step while the readout window issues a fetch for a segment outside the
-new geometry. Every register access before that edge matched the model; with those two
-checker files left out of the build the same runs pass (checked once, not part of
-``make test``).
-
-- ``test:trace_regs/s2``: ARM with a new segment count on a fetch edge:
-  the two assertions fail.
-- ``test:trace_regs/rst``: ARM with a new segment count on a fetch edge:
-  the two assertions fail.
-- ``test:trace_regs/long``: ARM with a new segment count on a fetch edge:
-  the two assertions fail.
-- ``test:trace_regs_min/s2``: ARM with a new segment count on a fetch edge:
-  the two assertions fail.
-- ``test:trace_top/arm_during_fetch_fewer_segs``: ARM with a new segment count on a
-  fetch edge: the two assertions fail.
+None.
 
 Missed targets
 ==============
@@ -43,10 +26,6 @@ Known weaknesses
 - imp_trace: the RAM wrapper maps only the 2048 x 78 shape to the ASAP7 macros;
   any other DEPTH or TS_W with ``IT_RAM_FAKERAM7`` stops elaboration instead of
   falling back to another macro or to flops.
-- imp_trace's specification gives the ARM's copy of the configuration two edges:
-  "Capture step" copies it in the step that clears the table, "Units" (``it_regs``,
-  ``rg_arm_wr_o``) on the access edge, a clock before that step. The failing runs
-  above come only when the ARM changes the segment count. Found from those runs.
 - imp_trace PIN trigger under ``+iw_sync_jitter`` (``trace_regs/pin_jitter``,
   ``trace_regs_def/pin_jitter``): PIN changes only in quiet windows, so those runs
   check that the trigger lands inside the window, not its slot; the runs without the
@@ -214,6 +193,10 @@ Not yet built
   ``pnr-imp_trace-gate``, and with it ``pnr-imp_trace``, fails by design until one
   is written (the macro's simulation model for it is
   ``verif/models/fakeram7_2048x39.v``).
+- The imp_trace place-and-route figures in the README (``make pnr-imp_trace``) were
+  measured before ``it_capture`` gave the working segment count its own four flops,
+  copied in the ARM's step; ``make pnr-imp_trace`` has not been run on the current
+  RTL. ``make sta-imp_trace`` has, and its README figure is from that run.
 
 - sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
   not of the long random tests; its jtag decoder takes an extra bit from a scan that

@@ -155,9 +155,9 @@ segment entries are written at a write offset that counts 0, 1, ... L-1, 0 ...
 (circular): pre-trigger entries circulate, so the most recent ones survive.
 
 CONFIG (SEG_LOG2, RING), PRE and POST are copied into working copies by an
-accepted ARM and are used from then on; writing them during capture changes
-only what the registers read back, never the run in progress. REARM keeps the
-copies of the last ARM.
+accepted ARM, in its capture step (`Capture step`_ gives the edge), and are used
+from then on; writing them during capture changes only what the registers read
+back, never the run in progress. REARM keeps the copies of the last ARM.
 
 An ARM is accepted when ``SEG_LOG2 <= log2(SEG_MAX)``, ``PRE + POST <= L`` and
 not (RING = 1 and SEG_LOG2 = 0). Otherwise it is refused: STATUS.CFG_ERR is set
@@ -189,8 +189,8 @@ the working copies.
    1. command (the CONTROL write that landed at edge N, if any; one per write,
       priority ARM, STOP, REARM, TRIG):
       ARM    if accepted (configuration registers as they stand after edge N):
-             clear the whole table; copy the configuration;
-             open(0); state = PRE; dist = (0, gap 0).
+             clear the whole table; copy the configuration into the working
+             copies; open(0); state = PRE; dist = (0, gap 0).
              else: CFG_ERR = 1.
       STOP   only in PRE or POST:
              PRE:  close(cur, TRIGGERED = 0, TRIG_OFF = off, PRE_VALID = pre_cnt,
@@ -214,6 +214,13 @@ the working copies.
             post_cnt = POST: close(cur, 1, trig_off, pre_valid, POST); advance()
    4. dist = (1, gap 0) when slot N was stored, else dist + 1 saturating:
       (MAX, 0) + 1 = (MAX, 1), (MAX, 1) + 1 = (MAX, 1), MAX = 2^TS_W - 1.
+
+   The working copies change in this step of an accepted ARM (at edge N+1,
+   the edge that clears the table) and on no other edge: the table, the open
+   segment and the geometry (S, L) their records belong to change together,
+   and every use of S or L before edge N+1 (the readout's address included)
+   takes the previous copies; items 2 to 4 of the ARM's own step use the new
+   ones.
 
    open(s):    cur = s; table[s] = all zero (CLOSED = 0); off = 0;
                pre_cnt = 0; post_cnt = 0
@@ -274,7 +281,7 @@ Effects of an access landing at edge E:
 access                          effect
 =============================== ===========================================================
 write QUAL_*, TRIG_SEL          reads back from access edge E+1; acts on slot E and later
-write CONFIG, PRE, POST         reads back from E+1; used by the next accepted ARM
+write CONFIG, PRE, POST         reads back from E+1; copied by the next accepted ARM
 write CONTROL                   acts in the step of slot E (edge E+1); STATUS, the table
                                 and the window show it from access edge E+2
 write STATUS (W1C)              cleared after E; reads 0 from E+1 (unless an event at E)
@@ -397,7 +404,9 @@ flight on that edge; an entry whose word 0 was read before that still returns it
 own A and D in words 1 and 2. READY and END follow the table one clock late: such
 a change shows in READY and END from access edge X+2, one access after the table
 itself shows it. An entry fetched is never one written after its segment was
-reopened.
+reopened. A fetch reads the address that `Capture step`_'s consequences give for
+entry INDEX of segment SEG, with the table and the working L as they stand just
+before the edge at which the read enters the RAM input flops.
 
 Prefetch: whenever HELD = 0, END = 0 and W = 0 the window fetches entry INDEX
 of segment SEG. The one RAM port goes to the capture's write whenever the
@@ -511,8 +520,11 @@ it_trig
 it_regs #(DEPTH, SEG_MAX, TS_W)
    the register port; the capture state, events and table; the window. out: the
    configuration, qualifier and trigger select registers; ``rg_arm_wr_o`` (an
-   ARM written on this edge: the capture checks the configuration and copies it
-   on that edge, its step being the next), ``rg_cmd_stop_o``,
+   ARM written on this edge, not a flop: on that edge the capture registers the
+   acceptance check and the configuration its step will work with, so that the
+   step runs from flops; no other access lands on that edge, so both are the
+   registers as they stand in the step, and the working copies still change
+   only in the step, as `Capture step`_ gives), ``rg_cmd_stop_o``,
    ``rg_cmd_rearm_o``, ``rg_cmd_trig_o`` (flops, one clock, for the step of the
    slot sampled on the access edge), ``rg_ptr_wr_o``, ``rg_ptr_seg_o``,
    ``rg_ptr_index_o``, ``rg_pop_o`` (on the access edge).
@@ -521,9 +533,9 @@ it_capture #(DEPTH, SEG_MAX, TS_W, AW, ENTRY_W)
    the capture step. out: ``cp_wr_o``, ``cp_wr_addr_o``, ``cp_wr_data_o`` (the
    step's store, into the RAM input flops on this edge), ``cp_state_o``,
    ``cp_cur_seg_o``, ``cp_cfg_err_o``, ``cp_missed_o`` (events of this edge),
-   ``cp_wk_seg_log2_o``, the table ``cp_tb_*_o`` (fields 0 while a segment is
-   not closed) and ``cp_tb_touch_o`` (flop: the previous step changed that
-   entry).
+   ``cp_wk_seg_log2_o`` (the working copy, changed in an ARM's step), the table
+   ``cp_tb_*_o`` (fields 0 while a segment is not closed) and ``cp_tb_touch_o``
+   (flop: the previous step changed that entry).
 
 it_readout #(SEG_MAX, TS_W, AW, ENTRY_W)
    the read pointer, END, the entry's address (a flop), the window (HELD, W, the
@@ -558,7 +570,9 @@ Bound checkers (verif/checkers, their own file list), run in every test:
   step at the RAM inputs on the next clock, whole;
 * the open segment, its offset and counts, the read segment and every RAM
   address in range (address inside segment ``cur`` for writes, inside segment
-  SEG for reads), and every closed segment's record inside the geometry;
+  SEG for reads), and every closed segment's record inside the geometry, on
+  every clock; every step working with the configuration `Capture step`_ gives
+  it, and the working copies changed only in an accepted ARM's step;
 * readout handshake: READY implies HELD, and the segment closed with INDEX < LEN
   on the clock before; a word-0 read with READY = 0 changes nothing; the word
   sequence 0, 1, 2 with INDEX + 1; one fetch at a time; HELD is set only by a

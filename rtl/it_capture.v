@@ -23,7 +23,7 @@ module it_capture #(
     input  wire                  rg_cmd_stop_i,
     input  wire                  rg_cmd_rearm_i,
     input  wire                  rg_cmd_trig_i,
-    // Configuration registers, copied at an accepted ARM
+    // Configuration registers, copied in an accepted ARM's step
     input  wire [           3:0] rg_seg_log2_i,
     input  wire                  rg_ring_i,
     input  wire [          15:0] rg_pre_i,
@@ -38,7 +38,8 @@ module it_capture #(
     output wire                  cp_wr_o,
     output wire [        AW-1:0] cp_wr_addr_o,
     output wire [   ENTRY_W-1:0] cp_wr_data_o,
-    // State, events of this edge, and the working segment count
+    // State, events of this edge, and the working segment count (changed in an accepted
+    // ARM's step, on the edge that clears the table)
     output wire [           2:0] cp_state_o,
     output wire [           3:0] cp_cur_seg_o,
     output wire                  cp_cfg_err_o,
@@ -67,14 +68,21 @@ module it_capture #(
   // An accepted and a refused ARM written on the previous edge: its step is this one.
   reg                             cp_arm_ok_q;
   reg                             cp_arm_bad_q;
-  // Working copies taken by the last accepted ARM, with the masks derived from them:
-  // copied on the ARM's access edge, so that its step already uses them.
+  // Configuration of the steps to come, with the masks derived from it: loaded from the
+  // registers on an accepted ARM's access edge, one clock ahead of its step, so that
+  // every step works from flops. No access but the CONTROL write lands on that edge, so
+  // these are the registers as they stand in the ARM's step, and no step before it
+  // uses them.
+  reg     [IT_CFG_SEG_LOG2_W-1:0] cp_step_seg_log2_q;
+  reg                             cp_step_ring_q;
+  reg     [         IT_CNT_W-1:0] cp_step_pre_q;
+  reg     [         IT_CNT_W-1:0] cp_step_post_q;
+  reg     [         IT_SEG_W-1:0] cp_step_seg_mask_q;
+  reg     [               AW-1:0] cp_step_off_mask_q;
+  // Working segment count as the table and the readout see it: copied in the ARM's
+  // step, on the edge that clears the table, so that a closed segment's record and the
+  // geometry it was recorded in always change together.
   reg     [IT_CFG_SEG_LOG2_W-1:0] cp_wk_seg_log2_q;
-  reg                             cp_wk_ring_q;
-  reg     [         IT_CNT_W-1:0] cp_wk_pre_q;
-  reg     [         IT_CNT_W-1:0] cp_wk_post_q;
-  reg     [         IT_SEG_W-1:0] cp_wk_seg_mask_q;
-  reg     [               AW-1:0] cp_wk_off_mask_q;
   // Open segment: state, index, write offset, counts (post_left counts down to the
   // segment's close), and the record of its trigger.
   reg     [       IT_STATE_W-1:0] cp_state_q;
@@ -128,16 +136,16 @@ module it_capture #(
   // order), so at most one of them is present.
   wire cp_arm_ok = cp_arm_ok_q;
   assign cp_cfg_err_o = cp_arm_bad_q;
-  wire                  cp_stop_act = rg_cmd_stop_i & cp_capturing_q;
-  wire                  cp_rearm_act = rg_cmd_rearm_i & (cp_state_q == IT_ST_STOPPED);
+  wire cp_stop_act = rg_cmd_stop_i & cp_capturing_q;
+  wire cp_rearm_act = rg_cmd_rearm_i & (cp_state_q == IT_ST_STOPPED);
 
   // The segment after the open one, from the flops (for REARM).
-  wire [  IT_SEG_W-1:0] cp_next_q = (cp_cur_q + 1'b1) & (cp_wk_ring_q ? cp_wk_seg_mask_q : 4'hF);
-  wire                  cp_next_ok_q = cp_wk_ring_q | (cp_cur_q != cp_wk_seg_mask_q);
+  wire [IT_SEG_W-1:0] cp_next_q = (cp_cur_q + 1'b1) & (cp_step_ring_q ? cp_step_seg_mask_q : 4'hF);
+  wire cp_next_ok_q = cp_step_ring_q | (cp_cur_q != cp_step_seg_mask_q);
 
-  wire                  cp_rearm_open = cp_rearm_act & cp_next_ok_q;
-  wire                  cp_fresh1 = cp_arm_ok | cp_rearm_open;
-  reg  [IT_STATE_W-1:0] cp_state1;
+  wire cp_rearm_open = cp_rearm_act & cp_next_ok_q;
+  wire cp_fresh1 = cp_arm_ok | cp_rearm_open;
+  reg [IT_STATE_W-1:0] cp_state1;
   always @(*) begin
     if (cp_arm_ok) begin
       cp_state1 = IT_ST_PRE;
@@ -158,14 +166,14 @@ module it_capture #(
   wire cp_gap1 = cp_dist_restart ? 1'b0 : cp_gap_q;
 
   // The segment after cur1 (for a close in steps 2 and 3).
-  wire [IT_SEG_W-1:0] cp_next1 = (cp_cur1 + 1'b1) & (cp_wk_ring_q ? cp_wk_seg_mask_q : 4'hF);
-  wire cp_next1_ok = cp_wk_ring_q | (cp_cur1 != cp_wk_seg_mask_q);
+  wire [IT_SEG_W-1:0] cp_next1 = (cp_cur1 + 1'b1) & (cp_step_ring_q ? cp_step_seg_mask_q : 4'hF);
+  wire cp_next1_ok = cp_step_ring_q | (cp_cur1 != cp_step_seg_mask_q);
 
   // ---- step 2: trigger ----
   wire cp_trigger = tg_trigger_i | rg_cmd_trig_i;
   wire cp_trig_pre = cp_trigger & (cp_state1 == IT_ST_PRE);
   assign cp_missed_o = cp_trigger & ((cp_state1 == IT_ST_POST) || (cp_state1 == IT_ST_FULL));
-  wire                  cp_post_zero = cp_wk_post_q == {IT_CNT_W{1'b0}};
+  wire                  cp_post_zero = cp_step_post_q == {IT_CNT_W{1'b0}};
   wire                  cp_trig_close = cp_trig_pre & cp_post_zero;
   wire                  cp_enter_post = cp_trig_pre & ~cp_post_zero;
   wire                  cp_trig_open = cp_trig_close & cp_next1_ok;
@@ -185,9 +193,9 @@ module it_capture #(
   wire [AW-1:0] cp_trig_off2 = cp_trig_pre ? cp_off1 : cp_trig_off_q;
   wire [IT_CNT_W-1:0] cp_pre_valid2 = cp_trig_pre ? cp_pre_cnt1 : cp_pre_valid_q;
   wire [IT_CNT_W-1:0] cp_post_cnt2 = cp_enter_post ? {IT_CNT_W{1'b0}} : cp_post_cnt_q;
-  wire [IT_CNT_W-1:0] cp_post_left2 = cp_enter_post ? cp_wk_post_q : cp_post_left_q;
+  wire [IT_CNT_W-1:0] cp_post_left2 = cp_enter_post ? cp_step_post_q : cp_post_left_q;
   // The next post-trigger store completes the count.
-  wire cp_post_last2 = cp_enter_post ? (cp_wk_post_q == CP_CNT_ONE) : (cp_post_left_q == CP_CNT_ONE);
+  wire cp_post_last2 = cp_enter_post ? (cp_step_post_q == CP_CNT_ONE) : (cp_post_left_q == CP_CNT_ONE);
 
   // ---- step 3: store ----
   wire cp_pre2 = cp_state2 == IT_ST_PRE;
@@ -211,9 +219,9 @@ module it_capture #(
     end
   end
   wire [IT_SEG_W-1:0] cp_cur_d = cp_store_open ? cp_next1 : cp_cur2;
-  wire [AW-1:0] cp_off_inc = (cp_off2 + 1'b1) & cp_wk_off_mask_q;
+  wire [AW-1:0] cp_off_inc = (cp_off2 + 1'b1) & cp_step_off_mask_q;
   wire [AW-1:0] cp_off_d = cp_store_open ? {AW{1'b0}} : cp_store ? cp_off_inc : cp_off2;
-  wire cp_pre_inc = cp_store & cp_pre2 & (cp_pre_cnt2 != cp_wk_pre_q);
+  wire cp_pre_inc = cp_store & cp_pre2 & (cp_pre_cnt2 != cp_step_pre_q);
   wire [IT_CNT_W-1:0] cp_pre_cnt_d = cp_store_open ? {IT_CNT_W{1'b0}} :
       cp_pre_inc ? cp_pre_cnt2 + 1'b1 : cp_pre_cnt2;
   wire [IT_CNT_W-1:0] cp_post_cnt_d = cp_store_open ? {IT_CNT_W{1'b0}} :
@@ -238,7 +246,7 @@ module it_capture #(
       (cp_stop_post ? cp_pre_valid_q : cp_pre_cnt_q) : cp_trig_close ? cp_pre_cnt1 : cp_pre_valid2;
   wire [IT_CNT_W-1:0] cp_close_post_done = cp_stop_act ?
       (cp_stop_post ? cp_post_cnt_q : {IT_CNT_W{1'b0}}) : cp_trig_close ? {IT_CNT_W{1'b0}} :
-      cp_wk_post_q;
+      cp_step_post_q;
   // Up to two opens: REARM's, and the advance after a close in step 2 or 3. A close
   // wins over an open or ARM's clear of the same segment.
   wire cp_adv_open = cp_trig_open | cp_store_open;
@@ -293,7 +301,7 @@ module it_capture #(
   always @(*) begin
     cp_wr_base = {AW{1'b0}};
     for (j = 0; j <= CP_SEG_LOG2_MAX; j = j + 1) begin
-      if (cp_wk_seg_log2_q == j[IT_CFG_SEG_LOG2_W-1:0]) begin
+      if (cp_step_seg_log2_q == j[IT_CFG_SEG_LOG2_W-1:0]) begin
         cp_wr_base = {{(AW - IT_SEG_W) {1'b0}}, cp_wr_seg} << (AW - j);
       end
     end
@@ -316,19 +324,27 @@ module it_capture #(
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cp_wk_seg_log2_q <= {IT_CFG_SEG_LOG2_W{1'b0}};
-      cp_wk_ring_q     <= 1'b0;
-      cp_wk_pre_q      <= {IT_CNT_W{1'b0}};
-      cp_wk_post_q     <= {IT_CNT_W{1'b0}};
-      cp_wk_seg_mask_q <= {IT_SEG_W{1'b0}};
-      cp_wk_off_mask_q <= {AW{1'b1}};
+      cp_step_seg_log2_q <= {IT_CFG_SEG_LOG2_W{1'b0}};
+      cp_step_ring_q     <= 1'b0;
+      cp_step_pre_q      <= {IT_CNT_W{1'b0}};
+      cp_step_post_q     <= {IT_CNT_W{1'b0}};
+      cp_step_seg_mask_q <= {IT_SEG_W{1'b0}};
+      cp_step_off_mask_q <= {AW{1'b1}};
     end else if (rg_arm_wr_i && cp_cfg_ok) begin
-      cp_wk_seg_log2_q <= rg_seg_log2_i;
-      cp_wk_ring_q     <= rg_ring_i;
-      cp_wk_pre_q      <= rg_pre_i;
-      cp_wk_post_q     <= rg_post_i;
-      cp_wk_seg_mask_q <= cp_cfg_seg_mask;
-      cp_wk_off_mask_q <= cp_cfg_len[AW-1:0] - 1'b1;
+      cp_step_seg_log2_q <= rg_seg_log2_i;
+      cp_step_ring_q     <= rg_ring_i;
+      cp_step_pre_q      <= rg_pre_i;
+      cp_step_post_q     <= rg_post_i;
+      cp_step_seg_mask_q <= cp_cfg_seg_mask;
+      cp_step_off_mask_q <= cp_cfg_len[AW-1:0] - 1'b1;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cp_wk_seg_log2_q <= {IT_CFG_SEG_LOG2_W{1'b0}};
+    end else if (cp_arm_ok) begin
+      cp_wk_seg_log2_q <= cp_step_seg_log2_q;
     end
   end
 

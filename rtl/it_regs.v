@@ -31,14 +31,14 @@ module it_regs #(
     input  wire [           3:0] ro_ptr_seg_i,
     input  wire [          15:0] ro_ptr_index_i,
     input  wire [          31:0] ro_word_i,
-    // ARM written on this access edge (the capture checks and copies the configuration
-    // on the same edge), and the other commands for the capture step of the slot
-    // sampled on it
+    // ARM written on this access edge (the capture registers its configuration check on
+    // this edge; the ARM's step, the next, copies the configuration), and the other
+    // commands for the capture step of the slot sampled on it
     output wire                  rg_arm_wr_o,
     output reg                   rg_cmd_stop_o,
     output reg                   rg_cmd_rearm_o,
     output reg                   rg_cmd_trig_o,
-    // Configuration, copied by the capture at an accepted ARM
+    // Configuration, copied by the capture in an accepted ARM's step
     output reg  [           3:0] rg_seg_log2_o,
     output reg                   rg_ring_o,
     output reg  [          15:0] rg_pre_o,

@@ -140,7 +140,7 @@ Each figure names the target that measured it; targets are the specification's.
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | imp_trace READY after a pointer change with no slot stored | E+5 at the earliest (specification, "Readout") | no entry READY before E+5, E+5 reached, in every trace_top run | `make test` (trace_top) |
 | imp_trace slots dropped while a closed segment is read during capture | 0 | 0: each of 95 reads (24 of whole segments, 5,516 entries) holds consecutive slots | `make test` (trace_top read_during_capture, read_during_capture_ring) |
-| imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +142.4 ps | `make sta-imp_trace` |
+| imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +250.0 ps | `make sta-imp_trace` |
 | imp_trace place and route, ASAP7, defaults (two fakeram7_2048x39) | all nets routed, 0 DRC, no negative slack | 7060 nets routed, 0 router DRC violations; setup +254.9 ps (WC) / +667.4 ps (BC), hold +80.2 ps (WC) / +18.6 ps (BC); no gate-level bench yet, so `pnr-imp_trace-gate` fails | `make pnr-imp_trace` (its check step, `pnr-imp_trace-check`) |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4718 nets routed, 0 router DRC violations; setup +811.1 ps (WC) / +1018.7 ps (BC), hold +62.3 ps (WC) / +28.6 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 
