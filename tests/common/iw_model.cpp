@@ -273,7 +273,7 @@ uint32_t Model::peek(uint32_t addr) const {
     case reg::kHitAddr: return cap_addr_;
     case reg::kHitData: return cap_data_;
     case reg::kAuxAddr: return aux_addr_;
-    case reg::kAuxData: return companion_.rdata(aux_index());
+    case reg::kAuxData: return aux_rdata ? aux_rdata(aux_index()) : companion_.rdata(aux_index());
     case reg::kIdent:
       return reg::kIdentVersion | (uint32_t(config_.num_wp) << reg::kIdentNumWpLsb) |
              (config_.ext_bscan ? 1u << reg::kIdentExtBscanBit : 0u);

@@ -10,6 +10,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 
 namespace iw {
 
@@ -314,6 +315,10 @@ class Model {
   bool chain_latch(int n) const { return n >= 1 && n < config_.num_wp && wp_[n].chain(); }
   uint32_t aux_index() const { return aux_addr_ & reg::kAuxIndexBits; }
   const AuxCompanion& companion() const { return companion_; }
+  // A companion of the test's own on the auxiliary port, in place of the stand-in: its
+  // aux_rdata_i before an edge for INDEX (no side effect). The stand-in still counts the
+  // accesses; only the read data of AUX_DATA comes from here.
+  std::function<uint32_t(uint32_t index)> aux_rdata;
   const HaltEdge& last_edge() const { return last_edge_; }
   // match_n of the compare that the last edge ended (registers as before that edge).
   uint32_t last_matches() const { return last_matches_; }

@@ -9,7 +9,8 @@
 // trig_o and aux_addr_o are compared on every clock; the auxiliary port's strobes are
 // compared with the decode of the access before each edge, and a stand-in companion
 // (iw::AuxCompanion, the same as the model's) answers on aux_rdata_i from its flops and
-// pops on the access edge.
+// pops on the access edge. A bench whose top wires a companion of its own to the port
+// (no aux_rdata_i pin) defines IWTOP_AUX_INTERNAL before including this file.
 #pragma once
 
 #include <verilated.h>
@@ -404,7 +405,9 @@ class Harness {
     top_->spi_cs_ni = 1;
     top_->spi_mosi_i = 0;
     top_->ext_halt_i = 0;
+#ifndef IWTOP_AUX_INTERNAL
     top_->aux_rdata_i = 0;
+#endif
     apply_sys_pins();
     top_->eval();
     model = iw::Model(iw::ModelConfig{(int)top_->obs_num_wp_o, 32, 32, (bool)top_->obs_ext_bscan_o});
@@ -518,8 +521,10 @@ class Harness {
     top_->mbox_c2h_valid_i = chip.c2h_valid;
     top_->mbox_c2h_data_i = chip.c2h_data;
     top_->ext_halt_i = bus.ext_halt;
+#ifndef IWTOP_AUX_INTERNAL
     // The companion answers from its flops through a mux on aux_addr_o (a flop).
     top_->aux_rdata_i = aux_pins_.rdata(top_->aux_addr_o);
+#endif
   }
   void apply_async_pins() {
     bool change = top_->rst_ni != rst_n_ || top_->trst_ni != jtag.trst_n() ||
@@ -740,11 +745,13 @@ class Harness {
       if ((top_->trig_o >> n) & 1u) ++trig_pulses[n];
     IW_CHECK(chk, top_->aux_addr_o == m.aux_addr, "aux_addr_o=0x%02X, model INDEX 0x%02X", top_->aux_addr_o,
              m.aux_addr);
+#ifndef IWTOP_AUX_INTERNAL
     // The two companions (on the pins and in the model) hold the same words.
     IW_CHECK(chk, aux_pins_.rdata(m.aux_addr) == model.companion().rdata(m.aux_addr),
              "companion on the pins and the model's disagree at index 0x%02X (a port access the model "
              "did not make, or the other way round)",
              m.aux_addr);
+#endif
     IW_CHECK(chk, top_->break_o == m.brk, "break_o=%d, model %d", top_->break_o, m.brk);
     IW_CHECK(chk, top_->freeze_o == m.freeze, "freeze_o=%d, model %d", top_->freeze_o, m.freeze);
     IW_CHECK(chk, top_->dbgack_o == m.dbgack, "dbgack_o=%d, model %d", top_->dbgack_o, m.dbgack);
