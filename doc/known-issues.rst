@@ -169,10 +169,22 @@ Not yet built
   configuration of ``lint-imp_bscan`` (vector parameters) is linted but not
   elaborated, as the elab rule's argument list cannot carry its quoted values.
 - imp_trace (the bus trace buffer, "imp_trace: bus trace buffer specification") has
-  no unit, top or system tests and no C++ reference model in this tree yet; its RTL
-  has been run only through ``lint-imp_trace``, ``elab-imp_trace``,
-  ``sta-imp_trace``, ``pnr-imp_trace-check`` and the bound checkers of
-  ``verif/imp_trace_checkers.f``, which nothing in ``make test`` exercises yet.
+  no unit tests and no test of the block alone in this tree; its one test here is the
+  system test ``top_trace_sys`` (imp_watch with imp_trace on the auxiliary port,
+  through the pins, with the C++ reference model ``tests/common/it_model.*`` and the
+  bound checkers of ``verif/imp_trace_checkers.f``). That test does not exercise the
+  PIN and software triggers, REARM, a refused ARM, a W1C of STATUS, reset in
+  operation, the readout of a segment reopened in RING mode, or one segment count
+  (SEG_LOG2 0).
+- ``top_trace_sys`` never meets a RD_DATA poll with READY = 0: its hosts' accesses are
+  hundreds of clocks apart (a JTAG or SPI frame each), so the prefetch always finishes
+  between two reads, even in its read during capture with the bus valid on 95% of the
+  clocks (its MEASURE line ``rd_data_not_ready`` is 0 on every run). Readout
+  starvation is left to tests at imp_trace's own register port.
+- ``top_trace_sys`` checks the entries it reads against it_model's list of what it
+  stored and against the test's own log of qualified bus slots (consecutive slots,
+  the trigger between the last pre and first post entry, the halting cycle at
+  PRE_VALID - 1 or - 2); delta and gap are checked against it_model only.
 - imp_trace has no gate-level bench (``tests/gate/tb_gate_trace_*.v``), so
   ``pnr-imp_trace-gate``, and with it ``pnr-imp_trace``, fails by design until one
   is written (the macro's simulation model for it is

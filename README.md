@@ -33,8 +33,13 @@ settings `flow/imp_trace/`, its constraints `constraints/imp_trace.sdc`.
 
 `make lint` and `make elab` include `lint-imp_trace` and `elab-imp_trace` (four
 parameter sets each). Outside CI: `make sta-imp_trace` (as `make sta`, with the RAM
-macros' Liberty view) and `make pnr-imp_trace` (as `make pnr`). It has no tests in
-this tree yet (doc/known-issues.rst).
+macros' Liberty view) and `make pnr-imp_trace` (as `make pnr`). Its test in this
+tree is the system test `top_trace_sys` in `make test`: imp_watch (NUM_WP 2) with
+imp_trace on its auxiliary port, driven from the JTAG, SPI and bus pins; halts
+resumed from a host; every closed segment read back over JTAG and over SPI and
+compared with the reference models `tests/common/iw_model.*` and
+`tests/common/it_model.*`; one run reads a segment while capture goes on. What it
+does not cover is in doc/known-issues.rst.
 
 ## Layout
 
