@@ -174,8 +174,7 @@ Not yet built
   through the pins, with the C++ reference model ``tests/common/it_model.*`` and the
   bound checkers of ``verif/imp_trace_checkers.f``). That test does not exercise the
   PIN and software triggers, REARM, a refused ARM, a W1C of STATUS, reset in
-  operation, the readout of a segment reopened in RING mode, or one segment count
-  (SEG_LOG2 0).
+  operation, or the readout of a segment reopened in RING mode.
 - ``top_trace_sys`` never meets a RD_DATA poll with READY = 0: its hosts' accesses are
   hundreds of clocks apart (a JTAG or SPI frame each), so the prefetch always finishes
   between two reads, even in its read during capture with the bus valid on 95% of the

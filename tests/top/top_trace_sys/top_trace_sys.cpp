@@ -152,7 +152,7 @@ int main(int argc, char** argv) {
   };
 
   // ---- checks of a segment read back -----------------------------------------------------
-  uint64_t entries_compared = 0, segments_read = 0, halts_located = 0, halts_in_previous = 0, log_checked = 0,
+  uint64_t entries_compared = 0, segments_read = 0, halts_located = 0, halts_before = 0, log_checked = 0,
            not_ready_polls = 0;
   auto find_slot = [&](const it::Entry& x) -> long {
     for (size_t k = 0; k < log.size(); ++k)
@@ -184,9 +184,11 @@ int main(int argc, char** argv) {
     const uint32_t p = info.pre_valid;
     const uint64_t after = p ? log[(size_t)k0 + p - 1].edge : 0;
     const uint64_t upto = info.post_done ? log[(size_t)k0 + p].edge : UINT64_MAX;
+    // The trigger that acted: the first rise after the last pre entry (none was taken
+    // before it in PRE), or with no pre entry the last rise up to the first post entry.
     uint64_t t = 0;
     for (uint64_t x : trig_slots)
-      if (x > after && x <= upto) t = x;
+      if (x > after && x <= upto && (p == 0 || t == 0)) t = x;
     IW_CHECK(h.chk, t != 0, "%s: segment %d: no trigger source rise between its last pre and first post entries",
              via, s);
     if (!t) return;
@@ -200,12 +202,12 @@ int main(int argc, char** argv) {
       if (log[k].edge == t - 2) kh = (long)k;
     if (kh < 0) return;  // the halting cycle did not qualify: nothing stored to find
     // Relative to the segment's first entry it sits at PRE_VALID - 1 or - 2; below 0 it
-    // went to the previous segment (its store completed that segment's post count).
+    // is not in the segment (stored before it opened, or not counted with PRE 0).
     long pos = kh - k0;
     IW_CHECK(h.chk, pos == (long)p - 1 || pos == (long)p - 2,
              "%s: segment %d: the halting cycle is entry %ld, PRE_VALID %u", via, s, pos, p);
     if (pos >= 0) ++halts_located;
-    else ++halts_in_previous;
+    else ++halts_before;
   };
 
   // One closed segment through RD_PTR (written with AUTOINC, which steps INDEX onto
@@ -385,16 +387,17 @@ int main(int argc, char** argv) {
            (unsigned long long)closed_segs, (unsigned long long)entries_compared);
   IW_CHECK(h.chk, log_checked == segments_read, "%llu of %llu segment reads matched the bus log",
            (unsigned long long)log_checked, (unsigned long long)segments_read);
-  IW_CHECK(h.chk, halts_located > 0, "no halting cycle was found in a segment");
+  // With PRE below 2 the halting cycle may have no place among a segment's pre entries.
+  if (pre >= 2) IW_CHECK(h.chk, halts_located > 0, "no halting cycle was found in a segment");
   IW_CHECK(h.chk, hook_reads > 0 && lock_errors == 0, "lockstep: %llu AUX_DATA reads, %llu disagreements",
            (unsigned long long)hook_reads, (unsigned long long)lock_errors);
   std::printf("INFO final STATUS 0x%08X missed=%d stored=%llu triggers=%llu\n", fin, (int)tm.missed(),
               (unsigned long long)tm.stored(), (unsigned long long)tm.triggers());
   std::printf("MEASURE halts=%llu segments_closed=%llu segments_read=%llu entries_compared=%llu "
-              "halts_located=%llu halts_in_previous_segment=%llu\n",
+              "halts_located=%llu halts_before_first_entry=%llu\n",
               (unsigned long long)halts, (unsigned long long)closed_segs, (unsigned long long)segments_read,
               (unsigned long long)entries_compared, (unsigned long long)halts_located,
-              (unsigned long long)halts_in_previous);
+              (unsigned long long)halts_before);
   std::printf("MEASURE host_accesses jtag=%llu spi=%llu rd_data_not_ready=%llu\n", (unsigned long long)acc_jtag,
               (unsigned long long)acc_spi, (unsigned long long)not_ready_polls);
   if (during)
