@@ -187,8 +187,19 @@ Not yet built
   ``it_capture`` and ``it_regs`` have no test at their own ports:
   they are checked only through ``imp_trace``'s register port, every access
   compared with the model on its edge.
-- No system test puts imp_watch and imp_trace in one testbench (the auxiliary
-  register port, ``break_o`` and ``trig_o`` into the trace buffer's triggers).
+- The system test ``top_trace_sys`` (imp_watch with imp_trace on the auxiliary port,
+  through the pins) does not exercise the PIN and software triggers, REARM, a refused
+  ARM, a W1C of STATUS, reset in operation, or the readout of a segment reopened in
+  RING mode; those are covered at imp_trace's own register port by ``trace_top``.
+- ``top_trace_sys`` never meets a RD_DATA poll with READY = 0: its hosts' accesses are
+  hundreds of clocks apart (a JTAG or SPI frame each), so the prefetch always finishes
+  between two reads, even in its read during capture with the bus valid on 95% of the
+  clocks (its MEASURE line ``rd_data_not_ready`` is 0 on every run). Readout
+  starvation is left to tests at imp_trace's own register port.
+- ``top_trace_sys`` checks the entries it reads against it_model's list of what it
+  stored and against the test's own log of qualified bus slots (consecutive slots,
+  the trigger between the last pre and first post entry, the halting cycle at
+  PRE_VALID - 1 or - 2); delta and gap are checked against it_model only.
 - imp_trace has no gate-level bench (``tests/gate/tb_gate_trace_*.v``), so
   ``pnr-imp_trace-gate``, and with it ``pnr-imp_trace``, fails by design until one
   is written (the macro's simulation model for it is
