@@ -190,7 +190,8 @@ Not yet built
 - The system test ``top_trace_sys`` (imp_watch with imp_trace on the auxiliary port,
   through the pins) does not exercise the PIN and software triggers, REARM, a refused
   ARM, a W1C of STATUS, reset in operation, or the readout of a segment reopened in
-  RING mode; those are covered at imp_trace's own register port by ``trace_top``.
+  RING mode. imp_trace's own tests drive the trigger sources, the commands and reset in
+  operation at its register port (``trace_trig``, ``trace_top``).
 - ``top_trace_sys`` never meets a RD_DATA poll with READY = 0: its hosts' accesses are
   hundreds of clocks apart (a JTAG or SPI frame each), so the prefetch always finishes
   between two reads, even in its read during capture with the bus valid on 95% of the
