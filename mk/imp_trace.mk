@@ -43,15 +43,17 @@ $(eval $(call ELAB_template,elab-imp_trace,imp_trace,rtl/imp_trace.f,$(IT_CONFIG
 IT_STA_MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib
 $(eval $(call STA_template,sta-imp_trace,imp_trace,flow/imp_trace/imp_trace_asap7.f,,constraints/imp_trace.sdc,clk_i,$(BUILD)/sta-imp_trace,$(IT_STA_MACRO_LIBS)))
 
-# Place and route. Gate-level benches are tests/gate/tb_gate_trace_*.v, simulated with
-# the project's own model of the RAM macro; with no bench written yet
-# pnr-imp_trace-gate fails rather than pass on none.
-IT_GATE_BENCHES := $(sort $(wildcard tests/gate/tb_gate_trace_*.v))
+# Place and route. Gate-level benches in Icarus on the synthesized and routed netlists,
+# with the project's own model of the RAM macro: the reset check from X (function reset,
+# scan-mode pulse, reset in operation) and the top-level capture and readout test. A
+# bench of the list that is missing fails pnr-imp_trace-gate before any bench is built.
+IT_GATE_BENCHES := tests/gate/tb_gate_trace_reset.v tests/gate/tb_gate_trace_capture.v
 IT_GATE_MODELS  := verif/models/fakeram7_2048x39.v
 $(eval $(call PNR_template,pnr-imp_trace,flow/imp_trace/config.mk,imp_trace,clk_i 2000,$(IT_GATE_BENCHES),$(IT_GATE_MODELS),$(BUILD)/pnr-imp_trace))
 
 .PHONY: pnr-imp_trace-benches
 pnr-imp_trace-gate: pnr-imp_trace-benches
 pnr-imp_trace-benches:
-	@test -n "$(IT_GATE_BENCHES)" || \
-	  { echo "pnr: imp_trace: no gate-level bench (tests/gate/tb_gate_trace_*.v)"; exit 1; }
+	@for file in $(IT_GATE_BENCHES) $(IT_GATE_MODELS); do \
+	  test -f $$file || { echo "pnr: imp_trace: no file $$file"; exit 1; }; \
+	done
