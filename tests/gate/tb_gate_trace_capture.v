@@ -49,6 +49,7 @@ module tb_gate_trace_capture;
   localparam integer TC_SEG0_TRIG_SLOT = 120;
   localparam integer TC_SEG1_TRIG_SLOT = 1051;
   localparam integer TC_BUS_SLOTS = 1300;
+  localparam integer TC_STOP_SLOTS = 32;
 
   reg         clk_i;
   reg         rst_ni;
@@ -116,6 +117,9 @@ module tb_gate_trace_capture;
   // tc_bus_slot is the schedule index of the cycle on the pins (-1 when none is driven);
   // the model records it with each stored entry.
   reg     tc_bus_run;
+  // The second run's schedule: valid cycles at its slots 3 and 9 only.
+  reg     tc_stop_run;
+  integer tc_stop_next;
   integer tc_bus_next;
   integer tc_bus_slot;
 
@@ -166,6 +170,14 @@ module tb_gate_trace_capture;
     if (tc_bus_run && tc_bus_next < TC_BUS_SLOTS) begin
       tc_drive_slot(tc_bus_next);
       tc_bus_next = tc_bus_next + 1;
+    end else if (tc_stop_run && tc_stop_next < TC_STOP_SLOTS) begin
+      tc_cycle(tc_stop_next == 3 || tc_stop_next == 9, $random(tc_seed), $random(tc_seed), $random(
+               tc_seed));
+      bus_data_i   = $random(tc_seed);
+      tc_bus_slot  = tc_stop_next;
+      trig_break_i = 1'b0;
+      trig_wp_i    = 3'b000;
+      tc_stop_next = tc_stop_next + 1;
     end else begin
       bus_valid_i  = 1'b0;
       trig_break_i = 1'b0;
@@ -671,6 +683,7 @@ module tb_gate_trace_capture;
   reg     [31:0] tc_rdata;
   integer        tc_seg;
   integer        tc_polls;
+  integer        tc_addr;
   initial begin
     tc_errors    = 0;
     tc_checks    = 0;
@@ -679,6 +692,8 @@ module tb_gate_trace_capture;
     clk_i        = 1'b0;
     rst_ni       = 1'b0;
     tc_bus_run   = 1'b0;
+    tc_stop_run  = 1'b0;
+    tc_stop_next = 0;
     tc_bus_next  = 0;
     tc_bus_slot  = -1;
     bus_valid_i  = 1'b0;
@@ -789,13 +804,47 @@ module tb_gate_trace_capture;
                m_trig_slot[tc_seg], m_tb_trig_off[tc_seg]);
     end
 
-    if (tc_entries != 20) begin
-      $display("FAIL gate_trace_capture: %0d entries read, expected 20", tc_entries);
+    // A second run from FULL: one segment, qualifier ALL, stopped in PRE before its
+    // pre-trigger window has filled; the first entry's delta counts from the ARM's edge.
+    tc_write(TC_CONFIG, 32'h0);
+    tc_write(TC_PRE, 32'h3);
+    tc_write(TC_POST, 32'h2);
+    tc_write(TC_QUAL_CTRL, 32'h1);
+    tc_write(TC_TRIG_SEL, 32'h0);
+    tc_write(TC_CONTROL, 32'h1);
+    tc_stop_run = 1'b1;
+    tc_idle(TC_STOP_SLOTS + 8);
+    tc_write(TC_CONTROL, 32'h2);
+    tc_idle(3);
+    tc_read(TC_STATUS, tc_rdata);
+    tc_expect("STATUS after STOP", tc_rdata, tc_status(1'b0, 1'b1));
+    for (tc_seg = 0; tc_seg < 16; tc_seg = tc_seg + 1) tc_check_table(tc_seg);
+    tc_read_segment(0);
+    tc_read(TC_STATUS, tc_rdata);
+    tc_expect("STATUS after the stopped segment", tc_rdata, tc_status(1'b0, 1'b1));
+    // The model against that schedule: STOPPED, closed untriggered with slots 3 and 9,
+    // 4 and 6 clocks after the ARM's edge and the previous entry.
+    tc_expect(
+        "model: stopped segment table", {
+        m_state, m_tb_closed[0], m_tb_triggered[0], m_tb_pre_valid[0][12:0], m_tb_post_done[0][15:0]
+        }, {TC_STOPPED, 1'b1, 1'b0, 13'd2, 16'd0});
+    tc_addr = (m_tb_trig_off[0] + m_wk_len - 2) % m_wk_len;
+    tc_expect("model: stopped segment entry 0 slot, delta, gap", {
+              m_ram_slot[tc_addr][15:0], m_ram_delta[tc_addr][14:0], m_ram_gap[tc_addr]}, {
+              16'd3, 15'd4, 1'b0});
+    tc_addr = (m_tb_trig_off[0] + m_wk_len - 1) % m_wk_len;
+    tc_expect("model: stopped segment entry 1 slot, delta, gap", {
+              m_ram_slot[tc_addr][15:0], m_ram_delta[tc_addr][14:0], m_ram_gap[tc_addr]}, {
+              16'd9, 15'd6, 1'b0});
+
+    if (tc_entries != 22) begin
+      $display("FAIL gate_trace_capture: %0d entries read, expected 22", tc_entries);
       tc_errors = tc_errors + 1;
     end
     if (tc_errors == 0) begin
-      $display("PASS gate_trace_capture: %0d entries of 2 segments and the table, %0d checks",
-               tc_entries, tc_checks);
+      $display(
+          "PASS gate_trace_capture: %0d entries of 3 closed segments in 2 runs and the table, %0d checks",
+          tc_entries, tc_checks);
     end else begin
       $display("FAIL gate_trace_capture: %0d of %0d checks failed", tc_errors, tc_checks);
     end
