@@ -174,12 +174,33 @@ Not yet built
 - imp_trace (the bus trace buffer, "imp_trace: bus trace buffer specification") has
   no unit, top or system tests and no C++ reference model in this tree yet; its RTL
   has been run only through ``lint-imp_trace``, ``elab-imp_trace``,
-  ``sta-imp_trace``, ``pnr-imp_trace-check`` and the bound checkers of
-  ``verif/imp_trace_checkers.f``, which nothing in ``make test`` exercises yet.
-- imp_trace has no gate-level bench (``tests/gate/tb_gate_trace_*.v``), so
-  ``pnr-imp_trace-gate``, and with it ``pnr-imp_trace``, fails by design until one
-  is written (the macro's simulation model for it is
-  ``verif/models/fakeram7_2048x39.v``).
+  ``sta-imp_trace``, ``pnr-imp_trace-check``, the two gate-level benches of
+  ``pnr-imp_trace-gate`` (below) and the bound checkers of
+  ``verif/imp_trace_checkers.f``, which nothing in ``make test`` exercises yet (the
+  gate-level benches run without them).
+- The imp_trace gate-level benches (``tests/gate/tb_gate_trace_*.v``, run by
+  ``make pnr-imp_trace``) simulate the netlists in Icarus without timing (cell path
+  delays 0, no timing checks), so they check function and reset, not timing; the RAM
+  is the project's own model of ``fakeram7_2048x39`` (``verif/models/``), written from
+  the macro's Liberty pins, not a model from the macro's generator. They cover the
+  default parameters only. Their expected values come from the capture bench's own
+  model of "Capture step", "Trigger", "Qualifier" and "Register map", which is
+  checked against the bench's schedule in a few places (trigger slots, the post
+  entries' distances) but is not the C++ reference model of the verification plan.
+- The imp_trace capture bench drives one fixed schedule: BREAK and PIN triggers, a
+  disabled WP0 pulse, triggers in POST and in FULL (MISSED), a refused ARM, ARM from
+  FULL and STOP in PRE. Not driven at gate level: RING (reopening, and a reopen
+  during readout), REARM, the WP and software triggers as enabled sources, POST = 0,
+  PRE + POST = L, W1C writes of STATUS, back-to-back closes, capture on every clock
+  (starved reads) and a level already high at ARM. PIN changes away from clk_i's
+  edges, so its synchronizer's late-resolving case is not exercised; READY's latency
+  is polled, not compared with its bounds ("Readout").
+- The imp_trace reset bench reads one register per clock with the clock running (the
+  whole map in reset and three times after each release, with random bus cycles and
+  trigger sources), and the whole map with the clock stopped in and after the
+  scan-mode pulse; it checks that the first clock edge after that pulse takes a write,
+  not each flop's reset separately. RAM contents are not reset by the specification
+  and are not checked.
 
 - sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
   not of the long random tests; its jtag decoder takes an extra bit from a scan that

@@ -33,8 +33,13 @@ settings `flow/imp_trace/`, its constraints `constraints/imp_trace.sdc`.
 
 `make lint` and `make elab` include `lint-imp_trace` and `elab-imp_trace` (four
 parameter sets each). Outside CI: `make sta-imp_trace` (as `make sta`, with the RAM
-macros' Liberty view) and `make pnr-imp_trace` (as `make pnr`). It has no tests in
-this tree yet (doc/known-issues.rst).
+macros' Liberty view) and `make pnr-imp_trace` (as `make pnr`), whose gate step runs,
+in Icarus on the synthesized and routed netlists, a reset check from X (function reset,
+a scan-mode pulse of `rst_ni` with no clock edge, a reset in operation; every register
+read against its reset value) and a capture and readout test (`tests/gate/tb_gate_trace_*.v`:
+two segments with a qualifier, BREAK and PIN triggers and idle gaps past the timestamp's
+range, and a run stopped before its trigger, read back entry by entry against the bench's
+model of the capture step). It has no Verilator tests yet (doc/known-issues.rst).
 
 ## Layout
 
@@ -132,7 +137,7 @@ Each figure names the target that measured it; targets are the specification's.
 | imp_bscan place and route, ASAP7, default configuration | all nets routed, 0 DRC, no negative slack | 502 nets routed, 0 router DRC violations; setup +75.0 ps (WC) / +143.4 ps (BC), hold +79.2 ps (WC) / +36.3 ps (BC); the reset bench (from X, power-on reset and TRST_n) and the EXTEST bench pass on the synthesized and routed netlists | `make pnr-imp_bscan` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +142.4 ps | `make sta-imp_trace` |
-| imp_trace place and route, ASAP7, defaults (two fakeram7_2048x39) | all nets routed, 0 DRC, no negative slack | 7060 nets routed, 0 router DRC violations; setup +254.9 ps (WC) / +667.4 ps (BC), hold +80.2 ps (WC) / +18.6 ps (BC); no gate-level bench yet, so `pnr-imp_trace-gate` fails | `make pnr-imp_trace` (its check step, `pnr-imp_trace-check`) |
+| imp_trace place and route, ASAP7, defaults (two fakeram7_2048x39) | all nets routed, 0 DRC, no negative slack | 7060 nets routed, 0 router DRC violations; setup +254.9 ps (WC) / +667.4 ps (BC), hold +80.2 ps (WC) / +18.6 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr-imp_trace` |
 | place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4718 nets routed, 0 router DRC violations; setup +811.1 ps (WC) / +1018.7 ps (BC), hold +62.3 ps (WC) / +28.6 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 
 Verilator counts procedural statements as lines; continuous assignments carry no
