@@ -200,7 +200,9 @@ Not yet built
   trigger sources), and the whole map with the clock stopped in and after the
   scan-mode pulse; it checks that the first clock edge after that pulse takes a write,
   not each flop's reset separately. RAM contents are not reset by the specification
-  and are not checked.
+  and are not checked. The reset in operation falls three clocks after an RD_PTR
+  write, where "Readout" puts the fetch at the RAM; the pins do not show that the fetch
+  was in flight.
 
 - sigrok-cli decodes the pin trace of one short top-level test (``top_sigrok``),
   not of the long random tests; its jtag decoder takes an extra bit from a scan that

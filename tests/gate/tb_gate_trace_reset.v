@@ -1,6 +1,6 @@
 // Gate-level reset check of imp_trace (defaults) from X: rst_ni held low with clk_i running
 // and released; a scan-test-mode pulse of rst_ni with no clock edge from a loaded state;
-// a reset in operation with a fetch in flight. In and after each, every register reads
+// a reset in operation with a fetch at the RAM. In and after each, every register reads
 // its reset value ("Register map") and reg_rdata_o is known and 0 with no read present.
 `timescale 1ns / 1ps
 module tb_gate_trace_reset;
@@ -447,7 +447,7 @@ module tb_gate_trace_reset;
 
     // 3. Function again: rst_ni low, test_mode_i cleared while it is low, the clock
     // running; released, then the loaded state and a reset in operation with a fetch in
-    // flight (an RD_PTR write just before rst_ni falls).
+    // flight.
     rst_ni = 1'b0;
     #(1.0);
     test_mode_i = 1'b0;
@@ -463,8 +463,11 @@ module tb_gate_trace_reset;
     rst_ni = 1'b1;
     tr_after_release("after the reset following scan mode");
     tr_load("before the reset in operation");
+    // RD_PTR lands at edge E; with no write the fetch enters the RAM inputs at E+2, the RAM
+    // reads at E+3 and HELD would be set at E+4 ("Readout"): rst_ni falls between the two.
     tr_write(TR_RD_PTR, 32'h0000_0001);
     tr_idle;
+    repeat (3) @(posedge clk_i);
     #(0.6);
     rst_ni   = 1'b0;
     tr_phase = "reset in operation, in reset";
