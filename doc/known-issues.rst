@@ -78,8 +78,9 @@ Known weaknesses
   edges (another slave's traffic) is checked only in simulation, by the checker's
   deselected-hold assertions in the ``spi`` runs with foreign SCLK.
 - ``make formal`` proves ``iw_wp_unit`` and ``iw_bus_sample`` at the default widths
-  and at ADDR_W = 12, DATA_W = 7, and ``iw_dbg_regs`` at the default widths only;
-  CTRL_W is 5 in every task (the watchpoint wrapper compares C[4:0]).
+  and at narrow widths, and ``iw_dbg_regs`` at the default widths (NUM_WP 1, 2, 3,
+  and 2 with EXT_BSCAN = 1) and at narrow widths with NUM_WP 3; CTRL_W is 5 in every
+  task (the watchpoint wrapper compares C[4:0]).
 
 - ``aux_valid_o``, ``aux_write_o`` and ``aux_wdata_o`` are decodes of the arbitrated
   access (specification, "Auxiliary register port"), not flops; ``aux_valid_o`` ends
@@ -201,10 +202,6 @@ Not yet built
   stored and against the test's own log of qualified bus slots (consecutive slots,
   the trigger between the last pre and first post entry, the halting cycle at
   PRE_VALID - 1 or - 2); delta and gap are checked against it_model only.
-- The imp_trace place-and-route figures in the README (``make pnr-imp_trace``) were
-  measured before ``it_capture`` gave the working segment count its own four flops,
-  copied in the ARM's step; ``make pnr-imp_trace`` has not been run on the current
-  RTL. ``make sta-imp_trace`` has, and its README figure is from that run.
 - The imp_trace gate-level benches (``tests/gate/tb_gate_trace_*.v``, run by
   ``make pnr-imp_trace``) simulate the netlists in Icarus without timing (cell path
   delays 0, no timing checks), so they check function and reset, not timing; the RAM

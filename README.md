@@ -2,55 +2,74 @@
 
 A debug bridge in Verilog-2005. It gives a JTAG probe and a host FPGA's SPI link the
 same access to a small register file and to hardware watchpoints (two by default,
-one to three by parameter). A watchpoint that matches a cycle of the control
+one to three by parameter). A watchpoint that fires on a cycle of the control
 sequencer's bus raises `break_o` (halt the sequencer) and `freeze_o` (freeze the
 sample snapshot buffer) one system clock after the edge that sampled the cycle.
 
 - JTAG: an IEEE 1149.1 subset: the sixteen-state TAP, TRST_n, BYPASS, IDCODE,
   SCAN_N and INTEST; a scan-chain select register; a 38-bit debug chain
-  `{write, address[4:0], data[31:0]}`. Unassigned opcodes act as BYPASS.
+  `{write, address[4:0], data[31:0]}`. Unassigned opcodes act as BYPASS. With the
+  parameter EXT_BSCAN = 1, EXTEST, SAMPLE/PRELOAD, CLAMP and HIGHZ drive an external
+  boundary-scan port for a boundary register outside the block.
 - SPI: mode-0 slave, 40-bit frames `0, 0, write, address[4:0], data[31:0]`, MSB
   first; MISO returns the previous frame's response.
 - Register file: debug control and status, halt cause, hit capture, a one-word
   mailbox each way with a chip-side valid/ready handshake, the watchpoint
-  registers, identification.
+  registers, an auxiliary register port (AUX_ADDR, AUX_DATA) for companion blocks,
+  identification (version 0x02).
+- Watchpoints: value/mask compare of address, data and control, or a magnitude
+  address compare (>=, <, !=) with masked bits cleared; RANGE (pair with the next
+  watchpoint's match of the same cycle) and CHAIN (only after the next watchpoint
+  fired); a 16-bit pass counter; an action each (halt, monitor event, trigger only,
+  halt whatever the monitor mode); a `trig_o` pulse per fire and an `ext_halt_i`
+  input that halts with cause EXT.
+- Scan test mode: `test_mode_i` replaces every reset the block makes itself with
+  `rst_ni`.
 
 The specification is [doc/spec.rst](doc/spec.rst); open problems and features not
 yet built are in [doc/known-issues.rst](doc/known-issues.rst).
 
-## Companion block: imp_trace, the bus trace buffer
+## Companion blocks
 
-`imp_trace` records the sequencer's bus cycles around each halt: qualified cycles
-`{A, D, C, timestamp delta, gap}` go into a one-port RAM of DEPTH entries (2048 by
-default: two ASAP7 `fakeram7_2048x39` macros in the implementation flow) split into 1
-to SEG_MAX segments; each trigger (imp-watch's `break_o` rise, its `trig_o` pulses, a
-pin or software) closes one segment with its pre- and post-trigger entries, and
-capture goes on in the next. A host reads closed segments over a register port of
-the shape of imp-watch's auxiliary port while capture continues. It is usable alone.
-Its specification is [doc/trace.rst](doc/trace.rst); its file list `rtl/imp_trace.f`,
-its checkers `verif/imp_trace_checkers.f`, its rules `mk/imp_trace.mk`, its flow
-settings `flow/imp_trace/`, its constraints `constraints/imp_trace.sdc`.
+Each has its own top, file list, specification, checkers and tests, is usable
+alone, and reaches imp-watch only through its auxiliary register port, its trigger
+pins and its boundary-scan port.
 
-`make lint` and `make elab` include `lint-imp_trace` and `elab-imp_trace` (four
-parameter sets each). Outside CI: `make sta-imp_trace` (as `make sta`, with the RAM
-macros' Liberty view) and `make pnr-imp_trace` (as `make pnr`). `make test` runs its
-tests against a C++ reference model written from the specification
-(`tests/common/it_model.cpp`): the RAM wrapper against a one-port RAM model
-(`trace_ram`), the readout unit with the table and RAM emulated around it
-(`trace_readout`), the trigger sources and bus sample stage (`trace_trig`), the RAM
-arbiter (`trace_ram_arb`), imp_trace with register traffic on every clock at five
-parameter sets (`trace_regs*`), and imp_trace through its register port with every
-closed segment read back, each corner of the specification's table and a read during
-capture (`trace_top`). The runs that fail are listed in doc/known-issues.rst.
+- **imp_bscan**, IEEE 1149.1 boundary scan for the chip's pins
+  ([doc/bscan.rst](doc/bscan.rst), BSDL of the default configuration in
+  `doc/imp_bscan.bsd`): input, output, output-enable and bidirectional cells in a
+  parameterized order with safe values; EXTEST, SAMPLE/PRELOAD, CLAMP, HIGHZ,
+  IDCODE and BYPASS. `imp_bscan` has its own TAP (imp-watch's `iw_tap_fsm`);
+  `imp_bscan_chain` is the same register without a TAP, for imp-watch's external
+  port. Files: `rtl/imp_bscan.f`, `verif/imp_bscan_checkers.f`, `mk/imp_bscan.mk`,
+  `flow/imp_bscan/`, `constraints/imp_bscan.sdc`.
+- **imp_trace**, the bus trace buffer ([doc/trace.rst](doc/trace.rst)): qualified bus
+  cycles `{A, D, C, timestamp delta, gap}` go into a one-port RAM of DEPTH entries
+  (2048 by default: two ASAP7 `fakeram7_2048x39` macros in the implementation flow,
+  a behavioural model in simulation) split into 1 to SEG_MAX segments; each trigger
+  (imp-watch's `break_o` rise, its `trig_o` pulses, a pin or software) closes one
+  segment with its pre- and post-trigger entries and capture goes on in the next. A
+  host reads closed segments over a register port of the auxiliary port's shape
+  while capture continues. Files: `rtl/imp_trace.f`, `verif/imp_trace_checkers.f`,
+  `mk/imp_trace.mk`, `flow/imp_trace/`, `constraints/imp_trace.sdc`.
+
+`make lint`, `make elab` and `make test` include both blocks; `make coverage` and
+`make mutants` measure imp-watch's own RTL (`rtl/imp_watch.f`), as the release plan
+says. System tests put imp-watch and a companion in one testbench and drive it from
+the pins: `top_watch_bscan` (the boundary register on imp-watch's external port) and
+`top_trace_sys` (imp_trace on the auxiliary port, `break_o` and `trig_o` into its
+triggers, segments read back over JTAG and SPI).
 
 ## Layout
 
 | path | contents |
 |---|---|
-| `rtl/` | the design, one module per file; `rtl/imp_watch.f` is the file list, `rtl/imp_watch_defs.vh` the shared constants; the boundary-scan companion imp_bscan (`ib_` units) has `rtl/imp_bscan.f` and `rtl/imp_bscan_defs.vh`, its specification `doc/bscan.rst` and its BSDL `doc/imp_bscan.bsd` |
-| `verif/checkers/` | SystemVerilog assertion checkers, bound to the units; `verif/checkers.f` lists them |
+| `rtl/` | the design, one module per file; `rtl/imp_watch.f` is imp-watch's file list, `rtl/imp_watch_defs.vh` its shared constants; imp_bscan (`ib_` units) has `rtl/imp_bscan.f` and `rtl/imp_bscan_defs.vh`, imp_trace (`it_` units, the RAM wrapper `it_ram_1p`) `rtl/imp_trace.f` and `rtl/imp_trace_defs.vh` |
+| `doc/` | the specifications (`spec.rst`, `bscan.rst`, `trace.rst`), imp_bscan's BSDL, the known-issues list |
+| `mk/`, `flow/`, `constraints/` | each companion block's make rules; the flow settings, sta and pnr templates and checks; the SDC of each block |
+| `verif/` | SystemVerilog assertion checkers bound to the units (`checkers.f`, `imp_bscan_checkers.f`, `imp_trace_checkers.f`), the formal tasks (`formal/`), the mutant table (`mutants.tsv`) and the project's own model of the RAM macro (`models/`) |
 | `tests/unit/`, `tests/top/` | C++ testbenches on Verilator, one folder per test with its `test.mk` |
-| `tests/common/` | scheduler, drivers, the OpenOCD remote_bitbang server (`iw_bitbang.h`), the unit benches' clock and reset loop (`iw_unit_clock.h`) and the C++ reference model shared by the tests; `tests/gate/` holds the gate-level benches of `make pnr` and `make pnr-imp_bscan`, with `gate_bscan_pins.vh` the imp_bscan benches' pins and netlist instance |
+| `tests/common/` | scheduler, drivers, the OpenOCD remote_bitbang server (`iw_bitbang.h`), the unit benches' clock and reset loop (`iw_unit_clock.h`) and the C++ reference model shared by the tests; `tests/gate/` holds the gate-level benches of `make pnr`, `make pnr-imp_bscan` and `make pnr-imp_trace`, with `gate_bscan_pins.vh` the imp_bscan benches' pins and netlist instance |
 | `tests/cases/` | the named runs of each test (seeds and arguments), and the test inputs |
 | `scripts/` | the run tally and the elaboration check |
 | `.ci/run` | the CI entry |
@@ -64,15 +83,16 @@ The test command is
 - `lint`: Verilator `-Wall --lint-only` and slang (`-Wextra`, Verilog-2005 for the
   RTL, then with the checkers) for NUM_WP 1, 2 and 3, each with EXT_BSCAN 0 and 1;
   Verible's format check on every RTL, checker and testbench SystemVerilog file. The
-  boundary-scan block imp_bscan adds the same for its two tops (`mk/imp_bscan.mk`).
-  Any warning fails.
+  companion blocks add the same for their tops and parameter sets (`mk/imp_bscan.mk`,
+  `mk/imp_trace.mk`). Any warning fails.
 - `test`: builds every test (Verilator 5.052, `--assert`, random initial state) and
   runs each line of `tests/cases/NAME.runs`; a run passes only when it exits 0 and
   prints `PASS`. Measured figures are printed as `MEASURE` lines. Ends with
   `N passed, N failed`.
 - `elab`: Yosys (`read_slang`) reads and flattens the whole design for NUM_WP 1, 2
-  and 3, each with EXT_BSCAN 0 and 1, and imp_bscan's two tops, and fails on any
-  latch, combinational loop, undriven or multiply driven net, or a missing report.
+  and 3, each with EXT_BSCAN 0 and 1, imp_bscan's two tops and imp_trace at four
+  parameter sets, and fails on any latch, combinational loop, undriven or multiply
+  driven net, or a missing report.
 - `coverage`, `formal`, `mutants`: see below.
 
 `.ci/run` installs what these use from Debian's packages (after `apt-get update`),
@@ -96,10 +116,12 @@ run outside `.ci/run`.
 | `make formal` | SymbiYosys (`abc pdr`, unbounded) proves the key control properties of every unit but the synchronizer and reset wrappers: the TAP controller and registers, both halves of the request channel, the host arbiter, the SPI shifter and port, the mailbox, and the release 2.0 rules of the watchpoint unit (match by every address mode with RANGE and CHAIN free, fire, pass counter, chain latch; default and narrow widths), the halt control (actions, `trig_o`, EXT, halt start, output relations, capture decodes; NUM_WP 1, 2 and 3), the register file (map, strobes, W1C and sticky rules, PASS, AUX_ADDR and AUX_DATA, identification; NUM_WP 1, 2 and 3, EXT_BSCAN 1, narrow widths) and the bus sample stage; each unit with its neighbours' signals free; every unit also has cover tasks (`verif/formal/`). The SPI shifter's proof assumes no SCLK edge while CS_n is high (the master's promise); its checker sees such edges in simulation |
 | `make coverage` | rebuilds every test with Verilator line coverage, runs every case, merges the data and reports line and branch coverage per RTL file against 90%, and the verification plan's cover points from the run logs (`scripts/coverage`, exclusions with reasons in `verif/coverage-waivers.txt`) |
 | `make mutants` | the 30 deliberate one-line faults of `verif/mutants.tsv` (drawn once with `shuf` across the units, half in control logic), each applied to its own copy of the tree and run against its named test; an unmutated copy runs every named run; fails on a build error, a time-out, a table that no longer matches the RTL, or a survivor without a new check, an eqy proof of equivalence or a waiver (at most two) |
-| `make sta` | Yosys maps the design to the ASAP7 cells of the stock OpenROAD flow (`FLOW_HOME`); OpenSTA checks it against `constraints/imp_watch.sdc` at the slow corner, before placement (data pins only: resets are unbuffered there) |
-| `make pnr` | the stock OpenROAD flow to detailed routing with `flow/config.mk`, then routing, router DRC and setup/hold slack at the WC and BC corners, and, in Icarus on the synthesized and routed netlists, a reset-from-X check (scan test mode, with `rst_ni` pulsed with no clock edge, and function) and the worked example over the JTAG and SPI pins (`tests/gate/`) |
+| `make sta` | Yosys maps imp-watch (NUM_WP = 2) to the ASAP7 cells of the stock OpenROAD flow (`FLOW_HOME`); OpenSTA checks it against `constraints/imp_watch.sdc` at the slow corner, before placement (data pins only: resets are unbuffered there) |
+| `make pnr` | imp-watch (NUM_WP = 2, EXT_BSCAN = 0) in the stock OpenROAD flow to detailed routing with `flow/config.mk`, then routing, router DRC and setup/hold slack at the WC and BC corners (every output must end a timed path, but for outputs driven by a tie cell, which are counted apart: the external boundary-scan port's outputs at EXT_BSCAN = 0), and, in Icarus on the synthesized and routed netlists, a reset-from-X check (scan test mode, with `rst_ni` pulsed with no clock edge, and function) and the worked example over the JTAG and SPI pins (`tests/gate/`) |
 | `make sta-imp_bscan` | the same for the boundary-scan block imp_bscan (default configuration) against `constraints/imp_bscan.sdc` |
 | `make pnr-imp_bscan` | the stock OpenROAD flow for imp_bscan with `flow/imp_bscan/config.mk`, the same routing, DRC and slack checks, and, in Icarus on the synthesized and routed netlists, a reset-from-X check (`trst_ni` from a power-on reset ANDed with TRST_n; with TCK running and stopped) and an EXTEST sequence over the JTAG pins (IDCODE, SAMPLE/PRELOAD, EXTEST, CLAMP, HIGHZ, the safe values of a reset by TMS and of `trst_ni` alone) against a TAP model written from the specification (`tests/gate/`) |
+| `make sta-imp_trace` | the same for the trace buffer imp_trace (defaults), with the RAM macros' Liberty view, against `constraints/imp_trace.sdc` |
+| `make pnr-imp_trace` | the stock OpenROAD flow for imp_trace with `flow/imp_trace/config.mk` (two `fakeram7_2048x39` macros), the same routing, DRC and slack checks, and, in Icarus on the synthesized and routed netlists with the project's own model of the macro, a reset check from X (function reset, a scan-mode pulse of `rst_ni` with no clock edge, a reset in operation; every register read against its reset value) and a capture and readout sequence (two segments with a qualifier, BREAK and PIN triggers, idle gaps past the timestamp's range, a run stopped before its trigger, every entry read back against the bench's model of the capture step) (`tests/gate/`) |
 
 ## Release 1.0
 
@@ -124,25 +146,30 @@ entries is a failing test or a missed target.
 
 ## Measured figures
 
-Each figure names the target that measured it; targets are the specification's.
+Figures of the tree as it stands (imp-watch with the 2.0 watchpoint features,
+identification version 0x02, and both companion blocks). Each names the target that
+measured it; targets are the specification's.
 
 | figure | target | measured | by |
 |---|---|---|---|
-| break_o after the edge that samples a matching cycle | 1 clock | 1 on every halt | `make test` (sysside, top_stop_on_write: 10,000 bus cycles per run) |
+| break_o after the edge that samples a cycle that fires (every action, RANGE, CHAIN, address modes, pass counter, ext_halt_i) | 1 clock | 1 on every halt | `make test` (sysside, top_stop_on_write, top_wp2_random at NUM_WP 1, 2, 3 and top_wp2_directed: 10,000 bus cycles per random run, every clock compared with the model) |
 | JTAG write landing after the Update-DR falling TCK edge | 4 clocks | worst 4 | `make test` (jchan, top tests) |
 | SPI write landing after the CS_n rise | 4 clocks | worst 4 | `make test` (spi, top tests) |
 | DBGRQ to DBGACK | 4 clocks | worst 4 | `make test` (top_dbgrq) |
-| worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +382.0 ps | `make sta` |
-| RTL line / branch coverage | 90% / 90% | 100.0% (461/461) / 100.0% (228/228); 38 of 38 cover points | `make coverage` |
-| key control properties | proved | 12 units proved unbounded (18 prove tasks), every cover reached (18 cover tasks, 1 reach task) | `make formal` |
+| `make test` | every run passes | 257 of 257 runs | `.ci/run` |
+| RTL line / branch coverage of imp-watch | 90% / 90% per file | 100.0% (541/541) / 100.0% (257/257); 72 of 72 cover points | `make coverage` |
+| key control properties | proved | 39 tasks: 20 unbounded proofs, 18 cover tasks with every cover reached, 1 reach task | `make formal` |
+| drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent by eqy (m18), 0 waived | `make mutants` |
+| `.ci/run` wall time | under 30 minutes here; well inside 120 minutes on 2 cores | 262 passed, 0 failed in 926 s on this 8-core machine (shared with a place-and-route run); with `JOBS=2`, 1690 s on the tree before imp_trace landed (206 passed and 1 mutant survivor, since proved equivalent), shared with other builds | `.ci/run` |
+| imp-watch worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +110.6 ps (SPI commit through the arbiter to `aux_valid_o`) | `make sta` |
+| imp-watch place and route, ASAP7, NUM_WP = 2, EXT_BSCAN = 0 | all nets routed, 0 DRC, no negative slack | 5465 nets routed, 0 router DRC violations; setup +295.5 ps (WC) / +800.5 ps (BC), hold +59.6 ps (WC) / +28.1 ps (BC); 9 boundary-scan port outputs tied off; both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 | imp_bscan worst setup slack, tck_i 20000 ps, slow corner, before placement | >= 0 | +123.9 ps (functional pin path, 200 ps bound) | `make sta-imp_bscan` |
 | imp_bscan place and route, ASAP7, default configuration | all nets routed, 0 DRC, no negative slack | 502 nets routed, 0 router DRC violations; setup +75.0 ps (WC) / +143.4 ps (BC), hold +79.2 ps (WC) / +36.3 ps (BC); the reset bench (from X, power-on reset and TRST_n) and the EXTEST bench pass on the synthesized and routed netlists | `make pnr-imp_bscan` |
-| drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
-| imp_trace READY after a pointer change with no slot stored | E+5 at the earliest (specification, "Readout") | no entry READY before E+5, E+5 reached, in every trace_top run | `make test` (trace_top) |
+| imp_trace READY after a pointer change with no slot stored | E+5 at the earliest (its specification, "Readout") | no entry READY before E+5, E+5 reached, in every trace_top run | `make test` (trace_top) |
 | imp_trace slots dropped while a closed segment is read during capture | 0 | 0: each of 95 reads (24 of whole segments, 5,516 entries) holds consecutive slots | `make test` (trace_top read_during_capture, read_during_capture_ring) |
+| imp_trace segments read back through imp-watch over JTAG and SPI, against both models | every entry equal | 8 runs, 57 segment reads, 1,134 entries, all equal | `make test` (top_trace_sys) |
 | imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +250.0 ps | `make sta-imp_trace` |
-| imp_trace place and route, ASAP7, defaults (two fakeram7_2048x39) | all nets routed, 0 DRC, no negative slack | 7060 nets routed, 0 router DRC violations; setup +254.9 ps (WC) / +667.4 ps (BC), hold +80.2 ps (WC) / +18.6 ps (BC); no gate-level bench yet, so `pnr-imp_trace-gate` fails | `make pnr-imp_trace` (its check step, `pnr-imp_trace-check`) |
-| place and route, ASAP7, NUM_WP=2 | all nets routed, 0 DRC, no negative slack | 4718 nets routed, 0 router DRC violations; setup +811.1 ps (WC) / +1018.7 ps (BC), hold +62.3 ps (WC) / +28.6 ps (BC); both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
+| imp_trace place and route, ASAP7, defaults (two fakeram7_2048x39) | all nets routed, 0 DRC, no negative slack | 7073 nets routed, 0 router DRC violations; setup +277.6 ps (WC) / +628.5 ps (BC), hold +96.9 ps (WC) / +21.4 ps (BC); the reset bench and the capture bench pass on the synthesized and routed netlists | `make pnr-imp_trace` |
 
 Verilator counts procedural statements as lines; continuous assignments carry no
 line point. The coverage run excludes two places, each with its reason, in
