@@ -481,3 +481,12 @@ bsdl_match                       the BSDL file's length, cell order, cell types 
 With imp-watch (EXT_BSCAN = 1 and ``imp_bscan_chain`` on its port), the same
 EXTEST, SAMPLE/PRELOAD, CLAMP and HIGHZ sequences run through imp-watch's TAP, and
 with EXT_BSCAN = 0 the four opcodes measure as BYPASS.
+
+OpenOCD 0.12 drives two tests over its remote_bitbang adapter: ``bscan_openocd``
+runs a SAMPLE/PRELOAD and EXTEST sequence on imp_bscan alone, and
+``watch_bscan_openocd`` runs one through imp-watch's TAP (EXT_BSCAN = 1,
+``imp_bscan_chain`` on its port) with a debug-chain write and read-back (SCAN_N,
+select 2, INTEST, 38-bit scans) between the EXTEST scans in the same session. Both
+compare the pins with the model after each update and the captures OpenOCD prints
+with the model (and, for the debug chain, with imp-watch's reference model), and pass
+only when OpenOCD exits cleanly; a missing ``openocd`` fails them.

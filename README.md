@@ -81,8 +81,9 @@ checks that the tools are on PATH, runs the six targets with an empty HOME in
 once, every other target once.
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with abc
-and yices, eqy, OpenOCD 0.12 (the worked example runs over its remote_bitbang
-adapter), sigrok-cli from Debian's packages (its jtag and spi decoders read a pin
+and yices, eqy, OpenOCD 0.12 (the worked example, `top_openocd`, runs over its
+remote_bitbang adapter, as do imp_bscan's EXTEST sequence, `bscan_openocd`, and
+EXTEST with debug-chain scans through imp-watch's TAP, `watch_bscan_openocd`), sigrok-cli from Debian's packages (its jtag and spi decoders read a pin
 trace that `top_sigrok` dumps), GNU make, g++ and Python 3.
 
 ## The other checks
