@@ -1,10 +1,8 @@
 // OpenOCD as the probe of imp-watch (EXT_BSCAN = 1) with imp_bscan_chain on its external
-// boundary-scan port: the simulation serves OpenOCD's remote_bitbang protocol on a
-// loopback port, OpenOCD runs EXTEST scans and debug-chain scans in one session
-// (tests/cases/watch_bscan_openocd), the pins are compared with the boundary-scan model
-// (ib_model.h) at every TCK edge and after each update, the external port with the
-// specification's table, the boundary captures with the model and the debug-chain
-// captures with the imp-watch reference model (iw_model.h).
+// port: OpenOCD runs EXTEST and debug-chain scans in one remote_bitbang session
+// (tests/cases/watch_bscan_openocd); pins against ib_model.h at every TCK edge and after
+// each update, the port against the specification's table, boundary captures against the
+// model and debug-chain captures against imp-watch's reference model (iw_model.h).
 #include <signal.h>
 #include <verilated.h>
 
@@ -491,7 +489,8 @@ void Bench::check_output() {
   uint32_t want_addr = 0, want_data = 0;
   for (const Scan& s : debug_scans_) {
     if (get(s.tag, 3)) {
-      IW_CHECK(chk_, f[2] == 1, "%s: READY %llu, expected 1", s.tag.c_str(), (unsigned long long)f[2]);
+      IW_CHECK(chk_, f[2] == 1, "%s: READY %llu, expected 1", s.tag.c_str(),
+               (unsigned long long)f[2]);
       IW_CHECK(chk_, f[1] == want_addr, "%s: address echo 0x%02llX, expected 0x%02X", s.tag.c_str(),
                (unsigned long long)f[1], want_addr);
       IW_CHECK(chk_, f[0] == want_data, "%s: data 0x%08llX, expected 0x%08X", s.tag.c_str(),
@@ -542,8 +541,10 @@ void Bench::check_events() {
   };
   uint64_t P0 = boundary_scans_[0].fields[0].second, P1 = boundary_scans_[1].fields[0].second,
            P2 = boundary_scans_[2].fields[0].second;
-  for (const Event* e : extest_ir) std::printf("EXTEST Update-IR: pins %s\n", e->pins.str().c_str());
-  for (const Event* e : extest_dr) std::printf("EXTEST Update-DR: pins %s\n", e->pins.str().c_str());
+  for (const Event* e : extest_ir)
+    std::printf("EXTEST Update-IR: pins %s\n", e->pins.str().c_str());
+  for (const Event* e : extest_dr)
+    std::printf("EXTEST Update-DR: pins %s\n", e->pins.str().c_str());
   expect(sample_dr, 0, function, "after the PRELOAD Update-DR");
   expect(extest_ir, 0, from_pattern(P0), "at the first EXTEST Update-IR");
   expect(extest_dr, 0, from_pattern(P1), "after the first EXTEST scan");
@@ -553,7 +554,8 @@ void Bench::check_events() {
     expect(debug_dr, i, function, "after a debug-chain Update-DR");
   expect(extest_ir, 1, from_pattern(P1), "at the second EXTEST Update-IR (update stage held)");
   expect(extest_dr, 1, from_pattern(P2), "after the second EXTEST scan");
-  if (!bypass_ir.empty()) expect(bypass_ir, bypass_ir.size() - 1, function, "at BYPASS's Update-IR");
+  if (!bypass_ir.empty())
+    expect(bypass_ir, bypass_ir.size() - 1, function, "at BYPASS's Update-IR");
 }
 
 int Bench::run() {
@@ -575,7 +577,8 @@ int Bench::run() {
   iw::bitbang::print_output(session_);
 
   iw::bitbang::check_session(chk_, session_, bb_, timeout_s, wd_.expired(), "TCK edge");
-  IW_CHECK(chk_, tdo_mismatch_ == 0, "%llu TDO or tdo_oe_o mismatches", (unsigned long long)tdo_mismatch_);
+  IW_CHECK(chk_, tdo_mismatch_ == 0, "%llu TDO or tdo_oe_o mismatches",
+           (unsigned long long)tdo_mismatch_);
   IW_CHECK(chk_, pin_mismatch_ == 0, "%llu of %llu pin compares differ from the model",
            (unsigned long long)pin_mismatch_, (unsigned long long)pin_compares_);
   IW_CHECK(chk_, port_errors_ == 0, "%llu of %llu external-port compares differ from the "

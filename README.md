@@ -111,7 +111,7 @@ that tree (NUM_WP = 2 for the implementation checks, 1 to 3 elsewhere).
 | check | target | result for release 1.0 |
 |---|---|---|
 | `make lint` | no warning | pass |
-| `make test` | every run passes | 138 of 138 runs |
+| `make test` | every run passes | 260 of 260 runs |
 | `make elab` | no latch, loop, undriven or multiply driven net | pass, NUM_WP 1, 2, 3 |
 | `make coverage` | 90% lines and branches per RTL file; every cover point | 100.0% lines (461/461), 100.0% branch arms (228/228); 38 of 38 cover points |
 | `make formal` | every proof proved, every cover reached | 37 tasks: 18 unbounded proofs, 18 cover tasks, 1 reach task |
