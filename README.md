@@ -103,8 +103,9 @@ once, every other target once.
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with abc
 and yices, eqy, OpenOCD 0.12 (the worked example, `top_openocd`, runs over its
 remote_bitbang adapter, as do imp_bscan's EXTEST sequence, `bscan_openocd`, and
-EXTEST with debug-chain scans through imp-watch's TAP, `watch_bscan_openocd`), sigrok-cli from Debian's packages (its jtag and spi decoders read a pin
-trace that `top_sigrok` dumps), GNU make, g++ and Python 3.
+EXTEST with debug-chain scans through imp-watch's TAP, `watch_bscan_openocd`),
+sigrok-cli from Debian's packages (its jtag and spi decoders read a pin trace that
+`top_sigrok` dumps), GNU make, g++ and Python 3.
 
 ## The other checks
 
@@ -133,7 +134,7 @@ that tree (NUM_WP = 2 for the implementation checks, 1 to 3 elsewhere).
 | check | target | result for release 1.0 |
 |---|---|---|
 | `make lint` | no warning | pass |
-| `make test` | every run passes | 260 of 260 runs |
+| `make test` | every run passes | 138 of 138 runs |
 | `make elab` | no latch, loop, undriven or multiply driven net | pass, NUM_WP 1, 2, 3 |
 | `make coverage` | 90% lines and branches per RTL file; every cover point | 100.0% lines (461/461), 100.0% branch arms (228/228); 38 of 38 cover points |
 | `make formal` | every proof proved, every cover reached | 37 tasks: 18 unbounded proofs, 18 cover tasks, 1 reach task |
