@@ -1,9 +1,9 @@
 // OpenOCD as the probe of imp_bscan: the simulation serves OpenOCD's remote_bitbang
 // protocol on a loopback port, OpenOCD runs an EXTEST sequence (irscan, drscan) from
 // tests/cases/bscan_openocd, and the pins are compared with the reference model
-// (ib_model.h) after every pin change; the pins after each update and the IB_ lines'
-// captures are also checked against the patterns of the script and the
-// specification's tables (default configuration).
+// (ib_model.h) after every pin change; the pins after each update (CLAMP's and HIGHZ's
+// included) and the IB_ lines' captures are also checked against the patterns of the
+// script and the specification's tables (default configuration).
 #include <signal.h>
 #include <verilated.h>
 
@@ -27,7 +27,8 @@ constexpr uint64_t kTckHalfMinPs = 10000;  // TCK at most 50 MHz
 
 uint64_t mask_of(int width) { return width >= 64 ? ~uint64_t{0} : (uint64_t{1} << width) - 1; }
 
-// A pin snapshot at the falling edge of an Update-IR or a boundary Update-DR.
+// A pin snapshot at the falling edge of an Update-IR, a boundary Update-DR or an
+// Update-DR in CLAMP or HIGHZ.
 struct Event {
   bool ir;
   uint32_t ir_value;  // IR after the edge
@@ -98,6 +99,7 @@ class Bench {
   bool read_patterns();
   void check_output();
   ib::Pins from_pattern(uint64_t P) const;
+  ib::Pins highz_of(uint64_t P) const;
   uint64_t capture_expected() const;
 
   std::unique_ptr<VerilatedContext> ctx_;
@@ -170,6 +172,17 @@ ib::Pins Bench::from_pattern(uint64_t P) const {
   return p;
 }
 
+// Expected pins in HIGHZ with the pattern P in the update stage, from the pin-mux
+// table: data from the update stage, every enable 0, the bidirectional inputs from the
+// board.
+ib::Pins Bench::highz_of(uint64_t P) const {
+  ib::Pins p = from_pattern(P);
+  p.pad_out_en = 0;
+  p.pad_bidir_en = 0;
+  p.core_bidir_in = ib::pad_feedback(p, board_, cfg_.num_bidir);
+  return p;
+}
+
 // What Capture-DR of the boundary register loads with the pins as they stand now.
 uint64_t Bench::capture_expected() const {
   ib::Inputs e = effective();
@@ -234,7 +247,8 @@ void Bench::jtag_write(bool tck, bool tms, bool tdi) {
         chk_.fail("falling TCK in state %X: tdo_oe_o %d, model %d", model_.state(), dut_->tdo_oe_o,
                   model_.tdo_oe());
       if (model_.state() == tap::kUpdateIr) events_.push_back({true, model_.ir(), dut_pins()});
-      if (model_.state() == tap::kUpdateDr && model_.boundary_selected())
+      bool bypass_mode = model_.ir() == ib::kIrClamp || model_.ir() == ib::kIrHighz;
+      if (model_.state() == tap::kUpdateDr && (model_.boundary_selected() || bypass_mode))
         events_.push_back({false, model_.ir(), dut_pins()});
     }
     tms_ = tms;
@@ -323,8 +337,16 @@ void Bench::check_output() {
   if (get("IB_EXTEST1"))
     IW_CHECK(chk_, v == extest1_capture_expected_, "first EXTEST scan captured 0x%04llX, expected 0x%04llX",
              (unsigned long long)v, (unsigned long long)extest1_capture_expected_);
+  // CLAMP and HIGHZ put BYPASS on the path: one bit, capturing 0.
+  if (get("IB_CLAMP"))
+    IW_CHECK(chk_, v == 0, "CLAMP's one-bit scan captured %llu, expected 0 (BYPASS)",
+             (unsigned long long)v);
+  if (get("IB_HIGHZ"))
+    IW_CHECK(chk_, v == 0, "HIGHZ's one-bit scan captured %llu, expected 0 (BYPASS)",
+             (unsigned long long)v);
   if (get("IB_EXTEST2")) {
-    // The second EXTEST capture sees the pins as the first scan drove them.
+    // The second EXTEST capture sees the pins as the first scan drove them (the update
+    // stage unchanged by CLAMP's and HIGHZ's Update-DR).
     ib::Inputs e = in_;
     ib::Pins driven = from_pattern(patterns_.size() == 3 ? patterns_[1] : 0);
     e.pad_bidir_in = driven.core_bidir_in;
@@ -377,12 +399,19 @@ int Bench::run() {
   check_output();
 
   // The pins at the script's updates: SAMPLE's Update-DR leaves them in function;
-  // EXTEST's Update-IR drives the preload; each EXTEST Update-DR its pattern; BYPASS's
-  // Update-IR returns them to function.
+  // the first EXTEST Update-IR drives the preload; each EXTEST Update-DR its pattern;
+  // CLAMP's Update-IR and Update-DR hold the first scan's pattern; HIGHZ's turn every
+  // enable off; the second EXTEST Update-IR drives the first scan's pattern again;
+  // BYPASS's Update-IR returns them to function.
   if (have_patterns) {
-    std::vector<const Event*> extest_ir, extest_dr, sample_dr, bypass_ir;
+    std::vector<const Event*> extest_ir, extest_dr, sample_dr, bypass_ir, clamp_ir, clamp_dr,
+        highz_ir, highz_dr;
     for (const Event& e : events_) {
       if (e.ir && e.ir_value == ib::kIrExtest) extest_ir.push_back(&e);
+      if (e.ir && e.ir_value == ib::kIrClamp) clamp_ir.push_back(&e);
+      if (e.ir && e.ir_value == ib::kIrHighz) highz_ir.push_back(&e);
+      if (!e.ir && e.ir_value == ib::kIrClamp) clamp_dr.push_back(&e);
+      if (!e.ir && e.ir_value == ib::kIrHighz) highz_dr.push_back(&e);
       if (e.ir && e.ir_value == ib::kIrBypass) bypass_ir.push_back(&e);
       if (!e.ir && e.ir_value == ib::kIrExtest) extest_dr.push_back(&e);
       if (!e.ir && e.ir_value == ib::kIrSample) sample_dr.push_back(&e);
@@ -395,19 +424,45 @@ int Bench::run() {
     function.pad_bidir_out = in_.core_bidir_out;
     function.pad_bidir_en = in_.core_bidir_en;
     function.core_bidir_in = ib::pad_feedback(function, board_, cfg_.num_bidir);
-    IW_CHECK(chk_, sample_dr.size() == 1 && extest_ir.size() == 1 && extest_dr.size() == 2 &&
+    IW_CHECK(chk_, sample_dr.size() == 1 && extest_ir.size() == 2 && extest_dr.size() == 2 &&
                        !bypass_ir.empty(),
              "updates seen: %zu SAMPLE Update-DR, %zu EXTEST Update-IR, %zu EXTEST Update-DR, "
-             "%zu BYPASS Update-IR; expected 1, 1, 2 and at least 1",
+             "%zu BYPASS Update-IR; expected 1, 2, 2 and at least 1",
              sample_dr.size(), extest_ir.size(), extest_dr.size(), bypass_ir.size());
+    IW_CHECK(chk_, clamp_ir.size() == 1 && clamp_dr.size() == 1 && highz_ir.size() == 1 &&
+                       highz_dr.size() == 1,
+             "updates seen: %zu CLAMP Update-IR, %zu CLAMP Update-DR, %zu HIGHZ Update-IR, "
+             "%zu HIGHZ Update-DR; expected 1 each",
+             clamp_ir.size(), clamp_dr.size(), highz_ir.size(), highz_dr.size());
     if (sample_dr.size() == 1)
       IW_CHECK(chk_, sample_dr[0]->pins == function, "after the PRELOAD Update-DR: pins %s, expected %s",
                sample_dr[0]->pins.str().c_str(), function.str().c_str());
-    if (extest_ir.size() == 1) {
+    if (!extest_ir.empty()) {
       ib::Pins want = from_pattern(patterns_[0]);
       IW_CHECK(chk_, extest_ir[0]->pins == want, "at EXTEST's Update-IR: pins %s, expected %s",
                extest_ir[0]->pins.str().c_str(), want.str().c_str());
     }
+    const ib::Pins held = from_pattern(patterns_[1]), highz = highz_of(patterns_[1]);
+    auto expect = [&](const std::vector<const Event*>& list, const ib::Pins& want,
+                      const char* what) {
+      if (!list.empty())
+        IW_CHECK(chk_, list[0]->pins == want, "%s: pins %s, expected %s", what,
+                 list[0]->pins.str().c_str(), want.str().c_str());
+    };
+    expect(clamp_ir, held, "at CLAMP's Update-IR (update stage held)");
+    expect(clamp_dr, held, "after CLAMP's one-bit Update-DR (update stage held)");
+    expect(highz_ir, highz, "at HIGHZ's Update-IR (every enable off)");
+    expect(highz_dr, highz, "after HIGHZ's one-bit Update-DR (every enable off)");
+    for (const std::vector<const Event*>* list : {&highz_ir, &highz_dr})
+      if (!list->empty())
+        IW_CHECK(chk_, (*list)[0]->pins.pad_out_en == 0 && (*list)[0]->pins.pad_bidir_en == 0,
+                 "in HIGHZ: pad_out_en_o 0x%llX, pad_bidir_en_o 0x%llX, expected 0",
+                 (unsigned long long)(*list)[0]->pins.pad_out_en,
+                 (unsigned long long)(*list)[0]->pins.pad_bidir_en);
+    if (extest_ir.size() >= 2)
+      IW_CHECK(chk_, extest_ir[1]->pins == held,
+               "at the second EXTEST Update-IR (after HIGHZ): pins %s, expected %s",
+               extest_ir[1]->pins.str().c_str(), held.str().c_str());
     for (size_t i = 0; i < extest_dr.size() && i < 2; ++i) {
       ib::Pins want = from_pattern(patterns_[1 + i]);
       IW_CHECK(chk_, extest_dr[i]->pins == want, "after EXTEST scan %zu: pins %s, expected %s",

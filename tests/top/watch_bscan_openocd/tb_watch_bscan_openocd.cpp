@@ -30,9 +30,9 @@ constexpr uint64_t kClkPs = 2000;          // clk_i, 500 MHz
 uint64_t mask_of(int width) { return width >= 64 ? ~uint64_t{0} : (uint64_t{1} << width) - 1; }
 
 // A pin snapshot at the falling edge of an Update-IR or of an Update-DR of the boundary
-// register or of the debug chain.
+// register, of the debug chain or of BYPASS in CLAMP or HIGHZ.
 struct Event {
-  enum Kind { kUpdateIr, kBoundaryDr, kDebugDr } kind;
+  enum Kind { kUpdateIr, kBoundaryDr, kDebugDr, kBypassDr } kind;
   uint32_t ir_value;  // IR after the edge
   ib::Pins pins;
 };
@@ -126,6 +126,7 @@ class Bench {
   bool read_script();
   void check_output();
   ib::Pins from_pattern(uint64_t P) const;
+  ib::Pins highz_of(uint64_t P) const;
   ib::Pins function_pins() const;
   uint64_t capture_of(const ib::Inputs& e) const;
   void check_events();
@@ -263,6 +264,17 @@ ib::Pins Bench::from_pattern(uint64_t P) const {
   return p;
 }
 
+// Expected pins in HIGHZ with the pattern P in the update stage, from the pin-mux
+// table: data from the update stage, every enable 0, the bidirectional inputs from the
+// board.
+ib::Pins Bench::highz_of(uint64_t P) const {
+  ib::Pins p = from_pattern(P);
+  p.pad_out_en = 0;
+  p.pad_bidir_en = 0;
+  p.core_bidir_in = ib::pad_feedback(p, board_, cfg_.num_bidir);
+  return p;
+}
+
 // The pins in function (no mode line), from the pin-mux table.
 ib::Pins Bench::function_pins() const {
   ib::Pins f;
@@ -335,6 +347,9 @@ void Bench::jtag_write(bool tck, bool tms, bool tdi) {
         events_.push_back({Event::kBoundaryDr, model_.ir(), dut_pins()});
       if (model_.state() == tap::kUpdateDr && model_.debug_chain_selected())
         events_.push_back({Event::kDebugDr, model_.ir(), dut_pins()});
+      if (model_.state() == tap::kUpdateDr &&
+          (model_.ir() == ib::kIrClamp || model_.ir() == ib::kIrHighz))
+        events_.push_back({Event::kBypassDr, model_.ir(), dut_pins()});
     }
     dut_->tms_i = tms;
     dut_->tdi_i = tdi;
@@ -460,6 +475,13 @@ void Bench::check_output() {
              (unsigned long long)f[0], ib::kSelCapture);
   if (get("IW_BYPASS", 1))
     IW_CHECK(chk_, f[0] == 0, "BYPASS captured %llu, expected 0", (unsigned long long)f[0]);
+  // CLAMP and HIGHZ put BYPASS on the path: one bit, capturing 0.
+  if (get("IW_CLAMP", 1))
+    IW_CHECK(chk_, f[0] == 0, "CLAMP's one-bit scan captured %llu, expected 0 (BYPASS)",
+             (unsigned long long)f[0]);
+  if (get("IW_HIGHZ", 1))
+    IW_CHECK(chk_, f[0] == 0, "HIGHZ's one-bit scan captured %llu, expected 0 (BYPASS)",
+             (unsigned long long)f[0]);
 
   // Boundary captures: the model's at each Capture-DR, in the script's order.
   IW_CHECK(chk_, boundary_captures_.size() == boundary_scans_.size(),
@@ -508,14 +530,19 @@ void Bench::check_output() {
 
 // The pins at the script's updates: SAMPLE's Update-DR leaves them in function; the
 // first EXTEST Update-IR drives the preload; the EXTEST Update-DRs their patterns;
-// SCAN_N, INTEST and the debug chain's Update-DRs leave them in function; the second
-// EXTEST Update-IR drives the pattern the update stage held; BYPASS returns them to
-// function.
+// CLAMP's Update-IR and Update-DR hold the first scan's pattern; HIGHZ's turn every
+// enable off; SCAN_N (the instruction after HIGHZ), INTEST and the debug chain's
+// Update-DRs leave them in function; the second EXTEST Update-IR drives the pattern the
+// update stage held; BYPASS returns them to function.
 void Bench::check_events() {
   std::vector<const Event*> extest_ir, extest_dr, sample_dr, scan_n_ir, intest_ir, debug_dr,
-      bypass_ir;
+      bypass_ir, clamp_ir, clamp_dr, highz_ir, highz_dr;
   for (const Event& e : events_) {
     bool ir = e.kind == Event::kUpdateIr;
+    if (ir && e.ir_value == ib::kIrClamp) clamp_ir.push_back(&e);
+    if (ir && e.ir_value == ib::kIrHighz) highz_ir.push_back(&e);
+    if (e.kind == Event::kBypassDr && e.ir_value == ib::kIrClamp) clamp_dr.push_back(&e);
+    if (e.kind == Event::kBypassDr && e.ir_value == ib::kIrHighz) highz_dr.push_back(&e);
     if (ir && e.ir_value == ib::kIrExtest) extest_ir.push_back(&e);
     if (ir && e.ir_value == ib::kIrScanN) scan_n_ir.push_back(&e);
     if (ir && e.ir_value == ib::kIrIntest) intest_ir.push_back(&e);
@@ -532,6 +559,11 @@ void Bench::check_events() {
            "expected 1, 2, 2, 1, 1, %zu and at least 1",
            sample_dr.size(), extest_ir.size(), extest_dr.size(), scan_n_ir.size(),
            intest_ir.size(), debug_dr.size(), bypass_ir.size(), debug_scans_.size());
+  IW_CHECK(chk_, clamp_ir.size() == 1 && clamp_dr.size() == 1 && highz_ir.size() == 1 &&
+                     highz_dr.size() == 1,
+           "updates seen: %zu CLAMP Update-IR, %zu CLAMP Update-DR, %zu HIGHZ Update-IR, %zu "
+           "HIGHZ Update-DR; expected 1 each",
+           clamp_ir.size(), clamp_dr.size(), highz_ir.size(), highz_dr.size());
   const ib::Pins function = function_pins();
   auto expect = [&](const std::vector<const Event*>& list, size_t i, const ib::Pins& want,
                     const char* what) {
@@ -548,7 +580,17 @@ void Bench::check_events() {
   expect(sample_dr, 0, function, "after the PRELOAD Update-DR");
   expect(extest_ir, 0, from_pattern(P0), "at the first EXTEST Update-IR");
   expect(extest_dr, 0, from_pattern(P1), "after the first EXTEST scan");
-  expect(scan_n_ir, 0, function, "at SCAN_N's Update-IR");
+  expect(clamp_ir, 0, from_pattern(P1), "at CLAMP's Update-IR (update stage held)");
+  expect(clamp_dr, 0, from_pattern(P1), "after CLAMP's one-bit Update-DR (update stage held)");
+  expect(highz_ir, 0, highz_of(P1), "at HIGHZ's Update-IR (every enable off)");
+  expect(highz_dr, 0, highz_of(P1), "after HIGHZ's one-bit Update-DR (every enable off)");
+  for (const std::vector<const Event*>* list : {&highz_ir, &highz_dr})
+    if (!list->empty())
+      IW_CHECK(chk_, (*list)[0]->pins.pad_out_en == 0 && (*list)[0]->pins.pad_bidir_en == 0,
+               "in HIGHZ: pad_out_en_o 0x%llX, pad_bidir_en_o 0x%llX, expected 0",
+               (unsigned long long)(*list)[0]->pins.pad_out_en,
+               (unsigned long long)(*list)[0]->pins.pad_bidir_en);
+  expect(scan_n_ir, 0, function, "at SCAN_N's Update-IR (after HIGHZ)");
   expect(intest_ir, 0, function, "at INTEST's Update-IR");
   for (size_t i = 0; i < debug_dr.size(); ++i)
     expect(debug_dr, i, function, "after a debug-chain Update-DR");
