@@ -483,10 +483,14 @@ EXTEST, SAMPLE/PRELOAD, CLAMP and HIGHZ sequences run through imp-watch's TAP, a
 with EXT_BSCAN = 0 the four opcodes measure as BYPASS.
 
 OpenOCD 0.12 drives two tests over its remote_bitbang adapter: ``bscan_openocd``
-runs a SAMPLE/PRELOAD and EXTEST sequence on imp_bscan alone, and
+runs a SAMPLE/PRELOAD, EXTEST, CLAMP and HIGHZ sequence on imp_bscan alone, and
 ``watch_bscan_openocd`` runs one through imp-watch's TAP (EXT_BSCAN = 1,
 ``imp_bscan_chain`` on its port) with a debug-chain write and read-back (SCAN_N,
-select 2, INTEST, 38-bit scans) between the EXTEST scans in the same session. Both
-compare the pins with the model after each update and the captures OpenOCD prints
-with the model (and, for the debug chain, with imp-watch's reference model), and pass
-only when OpenOCD exits cleanly; a missing ``openocd`` fails them.
+select 2, INTEST, 38-bit scans) between the EXTEST scans in the same session. CLAMP
+and HIGHZ each follow an EXTEST scan and take a one-bit scan. Both compare the pins
+with the model at every TCK edge, and after each update with the pin-mux table (the
+update stage's pattern in CLAMP, every enable 0 in HIGHZ, function or the update
+stage again after the next instruction); the captures OpenOCD prints are compared
+with the model (BYPASS's 0 in CLAMP and HIGHZ; for the debug chain, imp-watch's
+reference model). Both pass only when OpenOCD exits cleanly; a missing ``openocd``
+fails them.

@@ -165,19 +165,27 @@ Known weaknesses
 - The cell unit test (``bscan_cells``) drives one decode per TCK period, as a TAP
   gives them; capture with shift, or update with reset, at once is not driven.
 - The OpenOCD test of imp_bscan (``bscan_openocd``) runs one fixed sequence (a
-  preload, two EXTEST scans, BYPASS) with random core and pin values per seed.
+  preload, an EXTEST scan, CLAMP and HIGHZ with a one-bit scan each, EXTEST again and a
+  second scan, BYPASS) with random core and pin values per seed. CLAMP and HIGHZ follow
+  the pattern 0x12C5, whose bidirectional 1 enable is already off, so on that pin HIGHZ
+  looks the same as CLAMP; ``watch_bscan_openocd`` runs them with every enable on.
 - The OpenOCD test of imp-watch with ``imp_bscan_chain`` on its external port
-  (``watch_bscan_openocd``) runs one fixed sequence (a preload, an EXTEST scan, a
-  debug-chain write and three reads, EXTEST again and a second scan, BYPASS) with
-  random core and pin values per seed, the default chain configuration and NUM_WP = 2;
-  CLAMP and HIGHZ are not in its script. TDO is not compared bit by bit while the
-  debug chain is selected (``tdo_bits_not_modelled``); the debug chain is checked by
-  the captures OpenOCD prints, against imp-watch's reference model.
+  (``watch_bscan_openocd``) runs one fixed sequence (a preload, an EXTEST scan, CLAMP
+  and HIGHZ with a one-bit scan each, a debug-chain write and three reads, EXTEST again
+  and a second scan, BYPASS) with random core and pin values per seed, the default
+  chain configuration and NUM_WP = 2. TDO is not compared bit by bit while the debug
+  chain is selected (``tdo_bits_not_modelled``); the debug chain is checked by the
+  captures OpenOCD prints, against imp-watch's reference model.
+- In both OpenOCD tests the one-bit scans of CLAMP and HIGHZ show OpenOCD only the
+  captured bit. The length of the path (one bit) is checked only by the lockstep TDO
+  comparison with the model, not by a longer scan from the script. Neither script
+  leaves CLAMP or HIGHZ through Test-Logic-Reset or ``trst_ni``, and neither runs
+  CLAMP without a PRELOAD or EXTEST before it.
 - Found by reasoning from the default configuration's pin ring, not by a target: the
   patterns of ``bscan_openocd``'s script do not give every output a level different
-  from its neighbour, as its comment says: outputs 2 and 3 are equal in 0x0D3B and
-  0x12C5, outputs 0 and 1 in 0x01F6. The script is unchanged; ``watch_bscan_openocd``
-  uses patterns that alternate (0x0AEB, 0x15B5, 0x0A4A).
+  from its neighbour: outputs 2 and 3 are equal in 0x0D3B and 0x12C5, and outputs 0
+  and 1 in 0x01F6. The script's comment says so and its patterns are unchanged;
+  ``watch_bscan_openocd`` uses patterns that alternate (0x0AEB, 0x15B5, 0x0A4A).
 
 Not yet built
 =============
