@@ -102,8 +102,9 @@ once, every other target once.
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with abc
 and yices, eqy, OpenOCD 0.12 (the worked example, `top_openocd`, runs over its
-remote_bitbang adapter, as do imp_bscan's EXTEST sequence, `bscan_openocd`, and
-EXTEST with debug-chain scans through imp-watch's TAP, `watch_bscan_openocd`),
+remote_bitbang adapter, as do imp_bscan's SAMPLE/PRELOAD, EXTEST, CLAMP and HIGHZ
+sequence, `bscan_openocd`, and the same with debug-chain scans through imp-watch's
+TAP, `watch_bscan_openocd`),
 sigrok-cli from Debian's packages (its jtag and spi decoders read a pin trace that
 `top_sigrok` dumps), GNU make, g++ and Python 3.
 
@@ -158,11 +159,11 @@ measured it; targets are the specification's.
 | JTAG write landing after the Update-DR falling TCK edge | 4 clocks | worst 4 | `make test` (jchan, top tests) |
 | SPI write landing after the CS_n rise | 4 clocks | worst 4 | `make test` (spi, top tests) |
 | DBGRQ to DBGACK | 4 clocks | worst 4 | `make test` (top_dbgrq) |
-| `make test` | every run passes | 257 of 257 runs | `.ci/run` |
+| `make test` | every run passes | 260 of 260 runs | `.ci/run` |
 | RTL line / branch coverage of imp-watch | 90% / 90% per file | 100.0% (541/541) / 100.0% (257/257); 72 of 72 cover points | `make coverage` |
 | key control properties | proved | 39 tasks: 20 unbounded proofs, 18 cover tasks with every cover reached, 1 reach task | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent by eqy (m18), 0 waived | `make mutants` |
-| `.ci/run` wall time | under 30 minutes here; well inside 120 minutes on 2 cores | 262 passed, 0 failed in 926 s on this 8-core machine (shared with a place-and-route run); with `JOBS=2`, 1690 s on the tree before imp_trace landed (206 passed and 1 mutant survivor, since proved equivalent), shared with other builds | `.ci/run` |
+| `.ci/run` wall time | under 30 minutes here; well inside 120 minutes on 2 cores | 265 passed, 0 failed in 982 s on this 8-core machine; with `JOBS=2`, 1690 s on the tree before imp_trace landed (206 passed and 1 mutant survivor, since proved equivalent), shared with other builds | `.ci/run` |
 | imp-watch worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +110.6 ps (SPI commit through the arbiter to `aux_valid_o`) | `make sta` |
 | imp-watch place and route, ASAP7, NUM_WP = 2, EXT_BSCAN = 0 | all nets routed, 0 DRC, no negative slack | 5465 nets routed, 0 router DRC violations; setup +295.5 ps (WC) / +800.5 ps (BC), hold +59.6 ps (WC) / +28.1 ps (BC); 9 boundary-scan port outputs tied off; both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 | imp_bscan worst setup slack, tck_i 20000 ps, slow corner, before placement | >= 0 | +123.9 ps (functional pin path, 200 ps bound) | `make sta-imp_bscan` |
