@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "Vimp_bscan.h"
+#include "ib_expect.h"
 #include "ib_model.h"
 #include "iw_bitbang.h"
 #include "iw_sim.h"
@@ -98,9 +99,11 @@ class Bench {
   void power_up();
   bool read_patterns();
   void check_output();
-  ib::Pins from_pattern(uint64_t P) const;
-  ib::Pins highz_of(uint64_t P) const;
-  uint64_t capture_expected() const;
+  ib::Pins from_pattern(uint64_t P) const {
+    return ib::pins_from_pattern(cfg_, P, in_.pad_in, board_);
+  }
+  ib::Pins highz_of(uint64_t P) const { return ib::pins_highz(cfg_, P, in_.pad_in, board_); }
+  uint64_t capture_expected() const { return ib::capture_word(cfg_, effective()); }
 
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vimp_bscan> dut_;
@@ -151,55 +154,6 @@ void Bench::power_up() {
   dut_->trst_ni = 1;
   settle("power-up TRST_n released");
   last_change_ps_ = now_ps_;
-}
-
-// Expected pins in EXTEST from a pattern (bit p = position p), from the pin-mux table.
-ib::Pins Bench::from_pattern(uint64_t P) const {
-  ib::Pins p;
-  auto bit = [&](ib::CellKind kind, int pin) {
-    return (P >> cfg_.position_of(cfg_.cell_index(kind, pin))) & 1;
-  };
-  p.core_in = in_.pad_in;
-  for (int k = 0; k < cfg_.num_out; ++k) {
-    p.pad_out |= bit(ib::kOutput, k) << k;
-    p.pad_out_en |= bit(ib::kOutEn, cfg_.out_en_map[k]) << k;
-  }
-  for (int b = 0; b < cfg_.num_bidir; ++b) {
-    p.pad_bidir_out |= bit(ib::kBidirData, b) << b;
-    p.pad_bidir_en |= bit(ib::kBidirCtrl, b) << b;
-  }
-  p.core_bidir_in = ib::pad_feedback(p, board_, cfg_.num_bidir);
-  return p;
-}
-
-// Expected pins in HIGHZ with the pattern P in the update stage, from the pin-mux
-// table: data from the update stage, every enable 0, the bidirectional inputs from the
-// board.
-ib::Pins Bench::highz_of(uint64_t P) const {
-  ib::Pins p = from_pattern(P);
-  p.pad_out_en = 0;
-  p.pad_bidir_en = 0;
-  p.core_bidir_in = ib::pad_feedback(p, board_, cfg_.num_bidir);
-  return p;
-}
-
-// What Capture-DR of the boundary register loads with the pins as they stand now.
-uint64_t Bench::capture_expected() const {
-  ib::Inputs e = effective();
-  uint64_t v = 0;
-  for (int p = 0; p < cfg_.length(); ++p) {
-    int c = cfg_.chain_order[p], n = cfg_.pin(c);
-    uint64_t src = 0;
-    switch (cfg_.kind(c)) {
-      case ib::kInput: src = e.pad_in; break;
-      case ib::kOutput: src = e.core_out; break;
-      case ib::kOutEn: src = e.core_out_en; break;
-      case ib::kBidirData: src = e.pad_bidir_in; break;
-      default: src = e.core_bidir_en; break;
-    }
-    v |= ((src >> n) & 1) << p;
-  }
-  return v;
 }
 
 void Bench::jtag_write(bool tck, bool tms, bool tdi) {

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vtb_watch_bscan.h"
+#include "ib_expect.h"
 #include "ib_model.h"
 #include "iw_bitbang.h"
 #include "iw_model.h"
@@ -125,10 +126,12 @@ class Bench {
   void power_up();
   bool read_script();
   void check_output();
-  ib::Pins from_pattern(uint64_t P) const;
-  ib::Pins highz_of(uint64_t P) const;
+  ib::Pins from_pattern(uint64_t P) const {
+    return ib::pins_from_pattern(cfg_, P, in_.pad_in, board_);
+  }
+  ib::Pins highz_of(uint64_t P) const { return ib::pins_highz(cfg_, P, in_.pad_in, board_); }
   ib::Pins function_pins() const;
-  uint64_t capture_of(const ib::Inputs& e) const;
+  uint64_t capture_of(const ib::Inputs& e) const { return ib::capture_word(cfg_, e); }
   void check_events();
 
   std::unique_ptr<VerilatedContext> ctx_;
@@ -245,36 +248,6 @@ void Bench::check_port(bool rising) {
   chk_.count_check();
 }
 
-// Expected pins in EXTEST from a pattern (bit p = position p), from the pin-mux table.
-ib::Pins Bench::from_pattern(uint64_t P) const {
-  ib::Pins p;
-  auto bit = [&](ib::CellKind kind, int pin) {
-    return (P >> cfg_.position_of(cfg_.cell_index(kind, pin))) & 1;
-  };
-  p.core_in = in_.pad_in;
-  for (int k = 0; k < cfg_.num_out; ++k) {
-    p.pad_out |= bit(ib::kOutput, k) << k;
-    p.pad_out_en |= bit(ib::kOutEn, cfg_.out_en_map[k]) << k;
-  }
-  for (int b = 0; b < cfg_.num_bidir; ++b) {
-    p.pad_bidir_out |= bit(ib::kBidirData, b) << b;
-    p.pad_bidir_en |= bit(ib::kBidirCtrl, b) << b;
-  }
-  p.core_bidir_in = ib::pad_feedback(p, board_, cfg_.num_bidir);
-  return p;
-}
-
-// Expected pins in HIGHZ with the pattern P in the update stage, from the pin-mux
-// table: data from the update stage, every enable 0, the bidirectional inputs from the
-// board.
-ib::Pins Bench::highz_of(uint64_t P) const {
-  ib::Pins p = from_pattern(P);
-  p.pad_out_en = 0;
-  p.pad_bidir_en = 0;
-  p.core_bidir_in = ib::pad_feedback(p, board_, cfg_.num_bidir);
-  return p;
-}
-
 // The pins in function (no mode line), from the pin-mux table.
 ib::Pins Bench::function_pins() const {
   ib::Pins f;
@@ -286,24 +259,6 @@ ib::Pins Bench::function_pins() const {
   f.pad_bidir_en = in_.core_bidir_en;
   f.core_bidir_in = ib::pad_feedback(f, board_, cfg_.num_bidir);
   return f;
-}
-
-// What Capture-DR of the boundary register loads from the inputs `e`.
-uint64_t Bench::capture_of(const ib::Inputs& e) const {
-  uint64_t v = 0;
-  for (int p = 0; p < cfg_.length(); ++p) {
-    int c = cfg_.chain_order[p], n = cfg_.pin(c);
-    uint64_t src = 0;
-    switch (cfg_.kind(c)) {
-      case ib::kInput: src = e.pad_in; break;
-      case ib::kOutput: src = e.core_out; break;
-      case ib::kOutEn: src = e.core_out_en; break;
-      case ib::kBidirData: src = e.pad_bidir_in; break;
-      default: src = e.core_bidir_en; break;
-    }
-    v |= ((src >> n) & 1) << p;
-  }
-  return v;
 }
 
 // TMS and TDI settle before a rising TCK and change after a falling one; each change
