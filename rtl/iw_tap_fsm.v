@@ -14,6 +14,9 @@ module iw_tap_fsm (
 );
   `include "imp_watch_defs.vh"
 
+  // Binary as written: a one-hot recoding would add unreachable codes (all-zero among
+  // them) from which TMS high never reaches Test-Logic-Reset.
+  (* fsm_encoding = "none" *)
   reg [3:0] tf_state_q;
   reg [3:0] tf_state_d;
 
