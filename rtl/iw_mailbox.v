@@ -89,7 +89,9 @@ module iw_mailbox (
       mbox_h2c_data_o     <= {IW_REC_DATA_W{1'b0}};
       mb_c2h_full_q       <= 1'b0;
       mb_c2h_data_q       <= {IW_REC_DATA_W{1'b0}};
-      mbox_c2h_ready_o    <= 1'b1;
+      // Not ready in reset: a chip that leaves reset before this block's reset
+      // synchronizer must not hand over a word the mailbox cannot keep.
+      mbox_c2h_ready_o    <= 1'b0;
       mb_h2c_overflow_q   <= 1'b0;
       mb_c2h_empty_read_q <= 1'b0;
     end else begin

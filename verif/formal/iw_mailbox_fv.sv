@@ -121,6 +121,15 @@ module iw_mailbox_fv (
     fv_started_q <= 1'b1;
   end
   wire fv_live = fv_started_q && rst_ni;
+  // Set by the first clock edge after reset: ready may be 1 only from there on.
+  reg  fv_run_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fv_run_q <= 1'b0;
+    end else begin
+      fv_run_q <= 1'b1;
+    end
+  end
 
   // Assumption: power-on, rst_ni is low on the first clock. Host strobes, write data,
   // flag clears and the chip side are free (a push and a pop may come on any clock).
@@ -133,9 +142,13 @@ module iw_mailbox_fv (
   // Concurrent twins in iw_mailbox_chk (the same shadow model and scoreboard):
   // a_h2c_model_full, a_h2c_valid_is_full, a_h2c_model_word, a_h2c_one_word_in_flight,
   // a_c2h_model_full, a_c2h_model_word, a_c2h_ready_low_while_full and
-  // a_c2h_ready_high_while_empty, a_c2h_one_word_in_flight, a_overflow_model,
-  // a_empty_read_model.
+  // a_c2h_ready_high_while_empty, a_c2h_not_ready_in_reset, a_c2h_one_word_in_flight,
+  // a_overflow_model, a_empty_read_model.
   always @(*) begin
+    // In reset and until the first edge after it, no chip word can be taken.
+    if (fv_started_q && !fv_run_q) begin
+      fv_a_c2h_not_ready_in_reset : assert (!mbox_c2h_ready_o);
+    end
     if (fv_live) begin
       // Host to chip: the slot is the model's, its word is the one pushed and not yet
       // taken (never overwritten by a later push), and valid is H2C_FULL.
@@ -149,7 +162,9 @@ module iw_mailbox_fv (
       // Chip to host: the slot and its word, ready = not full, data 0 while empty.
       fv_a_c2h_full : assert (mb_c2h_full_o == fv_c2h_full_q);
       fv_a_c2h_data : assert (mb_c2h_data_o == (fv_c2h_full_q ? fv_c2h_word_q : 32'd0));
-      fv_a_c2h_ready : assert (mbox_c2h_ready_o == !mb_c2h_full_o);
+      if (fv_run_q) begin
+        fv_a_c2h_ready : assert (mbox_c2h_ready_o == !mb_c2h_full_o);
+      end
       fv_a_c2h_in_flight : assert (fv_c2h_pending == {1'b0, mb_c2h_full_o});
       // The sticky flags exactly as specified.
       fv_a_overflow : assert (mb_h2c_overflow_o == fv_overflow_q);
