@@ -105,7 +105,8 @@ mbox_h2c_valid_o   out   1            host-to-chip word waiting
 mbox_h2c_ready_i   in    1            chip takes the word on a clock with valid and ready
 mbox_c2h_data_i    in    32           chip-to-host word
 mbox_c2h_valid_i   in    1            chip offers a word
-mbox_c2h_ready_o   out   1            mailbox can take a chip word
+mbox_c2h_ready_o   out   1            mailbox can take a chip word (flop, reset 0: 0 until the system
+                                        side leaves reset)
 trig_o             out   NUM_WP       bit n: one-clock pulse for each fire of watchpoint n (flop)
 ext_halt_i         in    1            external halt request, synchronous to ``clk_i``
 aux_valid_o        out   1            an AUX_DATA access is performed this clock (decode)
@@ -273,9 +274,13 @@ arrives in the next scan's capture.
 
 Capture-DR loads ``{READY, address echo[4:0], read data[31:0]}``:
 
-* READY = 1 when no request is in flight on the channel, or when its ack has been
-  seen in the TCK domain. Bits 36:0 are then the last JTAG access's address and
-  read data (0 after a write; 0 before any access).
+* READY = 1 when the channel is free: the last request's ack has been seen in
+  the TCK domain (or no request was ever launched). Bits 36:0 are then the last
+  JTAG access's address and read data (0 after a write; 0 before any access).
+  READY = 1 is a promise: the Update-DR of that scan (38 bits) is executed, at
+  any ratio of the clocks, within the landing budget of `Crossings`_, since only
+  that Update-DR can occupy the channel between the capture and it (see `JTAG
+  request channel`_).
 * READY = 0 while a request is in flight and its ack has not been seen, or while
   the channel's TCK half is held in reset by the system reset; bits 36:0 read 0.
   The Update-DR of a scan that captured READY=0 is never executed. The first such
@@ -384,7 +389,7 @@ MISO carries, during a frame, the response of the previous frame, MSB first:
 ======= ====== ======================================================================
 bits    width  field
 ======= ====== ======================================================================
-39      1      BUSY: the previous frame was refused because it overlapped a JTAG access
+39      1      BUSY: the previous frame was refused because it overlapped the JTAG access window
 38      1      ERROR: the previous frame was dropped (bad length or a leading 1)
 37      1      DONE: the previous frame was executed
 36:32   5      address echo of the previous frame (0 unless DONE)
@@ -409,7 +414,20 @@ side synchronizes the CS_n rise (at most 3 edges), commits the frame and writes
 the response (edge 4 at the latest), then asserts the frame reset on the next edge
 (edge 5 at the latest) and releases it one edge later (edge 6 at the latest), all
 before the earliest CS_n fall. A master that raises CS_n for less may have the next frame cut by the
-frame reset; it is then dropped with a frame error.
+frame reset; it is then dropped with a frame error. With CS_n high for less than
+about one system clock the synchronizer may never see the rise: the frame before
+the gap is then never committed (no DONE, no ERROR, no access), its bits join the
+next frame, and the two are dropped as one frame with one SPI_FRAME error; during
+the second frame MISO does not carry the first frame's response.
+
+Minimum CS_n low time
+---------------------
+
+``t_CSL(min)`` = **3 system clocks** (6 ns at 500 MHz). CS_n reaches the system
+side through a two-flop synchronizer, so a frame whose CS_n low is shorter than
+about two system clocks (possible with a slow system clock) may never be seen: no
+commit follows its CS_n rise, its bits join the next frame, and that frame is then
+dropped (ERROR, SPI_FRAME).
 
 Register map
 ============
@@ -465,9 +483,9 @@ bit   name           meaning
 2     IFEN           interrupts enabled: NOT ``intdis_o``
 3     HALTED         some halt-cause bit (WPn, REQ or EXT) is set; equals ``break_o``
 4     JTAG_LEN       sticky: a debug-chain or select Update-DR after a wrong count
-5     JTAG_OVERRUN   sticky: a 38-bit scan not executed because a request was in flight
+5     JTAG_OVERRUN   sticky: a 38-bit scan not executed because its capture showed READY=0
 6     SPI_FRAME      sticky: an SPI frame dropped (length or leading bit)
-7     SPI_BUSY       sticky: an SPI frame refused for overlapping a JTAG access
+7     SPI_BUSY       sticky: an SPI frame refused: it overlapped the JTAG access window
 ===== ============== ================================================================
 
 0x02 halt cause (reset 0, W1C):
@@ -767,7 +785,8 @@ capture event that finds VALID = 0 loads the sampled A, D, C and EXTERN pins of
 the cycle sampled at N (whatever its ``bus_valid``: they are the pins' values at
 N), the WP field (fires with a halt or monitor-event action on that edge), the EXT
 bit, and sets VALID. The capture is held until every cause and MON bit is clear;
-VALID then clears on that edge. A DBGRQ halt and a trigger-only fire capture
+VALID then clears on that edge; C, EXTERN, WP, EXT and the hit capture address and
+data keep the last capture (meaningful only with VALID). A DBGRQ halt and a trigger-only fire capture
 nothing.
 
 Auxiliary register port
@@ -815,9 +834,9 @@ system edge after that event. DBGRQ to DBGACK has the same budget.
 ============================ ============== =============== ===============================
 path                         kind           from            to
 ============================ ============== =============== ===============================
-req                          2-flop sync    TCK (falling)   system
-payload (41 bits)            quasi-static   TCK (both)      system, read while req is high
-ack                          2-flop sync    system          TCK (rising)
+req (toggle)                 2-flop sync    TCK (falling)   system
+payload (41 bits)            quasi-static   TCK (both)      system, read while req != ack
+ack (toggle)                 2-flop sync    system          TCK (rising)
 JTAG response (37 bits)      quasi-static   system          TCK, read at Capture-DR, READY=1
 access window                2-flop sync    TCK (rising)    system
 CS_n                         2-flop sync    pin             system
@@ -841,30 +860,51 @@ through independent synchronizers would tear in the tests.
 JTAG request channel
 --------------------
 
-Four-phase handshake between ``iw_jchan_tck`` and ``iw_jchan_sys``::
+Two-phase (toggle) handshake between ``iw_jchan_tck`` and ``iw_jchan_sys``: each
+request is one change of req, each answer one change of ack, and the channel is
+free as soon as the TCK side sees ack equal to req again. There is no return
+phase, so the channel is free one ack synchronization after the access, whatever
+the ratio of the clocks::
 
-   TCK   rising edge, req low: record <= debug shift register
-   TCK   Update-DR fall: {ovr, len, access} <= events, launch; req <= 1
-   sys   req_sync & !ack  -> perform the access on this edge, write response, ack <= 1
-   TCK   ack_sync         -> req <= 0 (falling edge)
-   sys   !req_sync & ack  -> ack <= 0
-   TCK   in flight = req | ack_sync; a new request waits until both are 0
+   TCK   busy = req != ack_sync; free = !busy
+   TCK   rising edge, free: record <= debug shift register
+   TCK   falling edge, free: {ovr, len, access} <= this edge's event decodes
+   TCK   launch (falling edge, free): req <= !req
+   sys   req_sync != ack -> perform the access on this edge, write response, ack <= req_sync
+   TCK   ack_sync == req -> free again; READY = 1 from here
 
-Timing: req rises at the Update-DR fall; the first synchronizer flop samples it at
-edge 1 (or, if that edge is missed, at 2), the second at 2 (or 3), and the access
-happens at edge 3 (or 4) directly from the synchronizer output, with no further
-stage. The record is loaded on every rising TCK edge while req is low, last on
-the edge that enters Update-DR, and frozen while req is high. The system side
-reads it only on the service edge, while req is high and before ack rises, so it
-is never torn; a launch always carries the record shifted in by its own scan.
+Timing: req changes at the Update-DR fall; the first synchronizer flop samples it
+at edge 1 (or, if that edge is missed, at 2), the second at 2 (or 3), and the
+access happens at edge 3 (or 4) directly from the synchronizer output, with no
+further stage. The record is loaded on every rising TCK edge while the channel
+is free, last on the edge that enters Update-DR, and frozen while it is busy. The
+system side reads it only on the service edge, while req_sync differs from ack,
+so it is never torn; a launch always carries the record shifted in by its own
+scan. A record reloaded after ack is seen is never read: the system side reads
+the payload again only after the next change of req.
 
-The channel flops are reset by the system reset only. TRST_n resets the TAP at any
-moment, but the record is loaded by channel flops from the shift register on
-rising edges, and a launch needs the TAP in Update-DR on the falling edge that
-follows: a TRST_n assertion near a rising edge leaves the TAP in Test-Logic-Reset
-at the next falling edge, so nothing is launched and the record is reloaded; one
-near the falling edge can only decide whether req rises, over a record that was
-loaded half a TCK earlier. A request is executed whole or not at all.
+Why READY = 1 means executed: a capture with READY = 1 finds the channel free,
+and between Capture-DR and Update-DR of the debug chain nothing else launches (the
+TAP's access window holds event-only requests, see below); ack only ever moves
+toward req. So the Update-DR finds the channel free and launches. The
+launch stays guarded by "free" all the same; with the TAP and the channel as
+specified the guard never drops a scan that captured READY = 1.
+
+The event bits are loaded on every falling edge while the channel is free, with
+the same decodes that decide the launch on that edge, and frozen while it is
+busy; they never hold the decodes of an earlier edge. The channel flops are reset
+by the system reset only. TRST_n resets the TAP at any moment, but the record is
+loaded by channel flops from the shift register on rising edges, and a launch
+needs the TAP in Update-DR on the falling edge that follows: a TRST_n assertion
+near a rising edge leaves the TAP in Test-Logic-Reset at the next falling edge, so
+nothing is launched and the record is reloaded. One near the falling edge can make
+req and the event flops resolve that edge's decodes differently: req may change
+over ACCESS = 0 (an event-only request, perhaps with no event) or stay put while
+ACCESS = 1 is loaded (reloaded on the next falling edge, never read). ACCESS = 1
+reaches the system side only as the decode of the edge that launched it, which is
+the Update-DR of a 38-bit scan that captured READY = 1, over the record loaded
+from that scan half a TCK earlier. A request is executed whole or not at all, and
+no access is made by a scan that did not launch one.
 
 Payload: bits 37:0 the record, bit 38 ACCESS (perform the access), bit 39 LEN
 (a JTAG length event), bit 40 OVERRUN (a JTAG overrun event). Error events that
@@ -900,9 +940,11 @@ Host arbitration
 
 One register access per clock. A JTAG access always proceeds. The JTAG access
 window, as seen in the system domain, is the synchronized ``tr_window`` OR a
-request that has reached the system side and not yet been acked. An SPI frame
-whose CS_n-low period (as synchronized) overlapped that window, or whose commit
-falls in it, is refused: no access, BUSY in the next response, SPI_BUSY flag.
+request (any request, event-only ones included) that has reached the system side
+and not yet been acked. An SPI frame whose CS_n-low period (as synchronized)
+overlapped that window, or whose commit falls in it, is refused: no access, BUSY
+in the next response, SPI_BUSY flag. Only a valid frame can be refused; a
+malformed frame gets ERROR and SPI_FRAME alone, whatever the JTAG side does.
 
 Bad input
 =========
@@ -912,8 +954,7 @@ input                                                        result
 ============================================================ =============================================
 debug-chain Update-DR after a count other than 38            no access; JTAG_LEN
 select Update-DR after a count other than 4                  select unchanged; JTAG_LEN
-38-bit scan whose capture showed READY=0, or whose Update-DR no access; JTAG_OVERRUN
-finds a request in flight
+38-bit scan whose capture showed READY=0                     no access; JTAG_OVERRUN
 unimplemented chain number                                   one-bit chain, captures 0
 unassigned opcode                                            BYPASS
 EXTEST, SAMPLE/PRELOAD, CLAMP, HIGHZ with EXT_BSCAN = 0      BYPASS; port outputs stay 0
@@ -929,8 +970,17 @@ mailbox read while C2H_FULL is clear                         reads 0; C2H_EMPTY_
 TMS high for five TCK edges, any state                       Test-Logic-Reset
 TRST_n low mid-shift                                         Test-Logic-Reset; frame abandoned; no access
 rst_ni low in operation                                      system side and both channel halves reset; a
-                                                             request in flight is dropped, never repeated
-CS_n high shorter than 6 system clocks                       the next frame may be dropped (SPI_FRAME)
+                                                             request in flight is dropped, never repeated;
+                                                             a scan that captured READY=1 before the reset
+                                                             is executed at its Update-DR if the channel
+                                                             has left reset by then, else dropped without
+                                                             a flag
+CS_n high shorter than 6 system clocks                       the frames on either side may be lost: the
+                                                             next one dropped (SPI_FRAME), or both joined
+                                                             into one frame dropped with one SPI_FRAME
+                                                             error
+CS_n low shorter than 3 system clocks                        the frame may be unseen: its bits join the
+                                                             next frame, which is dropped (SPI_FRAME)
 control value bits 31:13, control mask bits 31:8, PASS bits  ignored; read 0
 31:16, AUX_ADDR bits 30:8
 RANGE or CHAIN value 1, mask 0 on watchpoint NUM_WP-1        never matches (its RANGE and CHAIN inputs are 0)
@@ -1000,16 +1050,17 @@ iw_jchan_tck
    ``test_mode_i``,
    ``tr_record_i[37:0]``, ``tr_launch_i``, ``tr_overrun_i``, ``tr_len_err_i``,
    ``tr_window_i``, ``jc_ack_i`` (from the system flop, synchronized inside).
-   out: ``jc_req_o`` (falling-edge flop), ``jc_payload_o[40:0]`` (bits 37:0
-   rising-edge flops loaded while req is low; bits 40:38 falling-edge flops
-   written with req; no reset), ``jc_ready_o`` (``channel out of reset &
-   (!req | ack_sync)``). A launch that finds the channel in flight is dropped
-   under the overrun rule of `Debug chain frame`_.
+   out: ``jc_req_o`` (falling-edge flop, toggles once per request),
+   ``jc_payload_o[40:0]`` (bits 37:0 rising-edge flops, bits 40:38
+   falling-edge flops, both loaded while the channel is free; no reset),
+   ``jc_ready_o`` (``channel out of reset & (req == ack_sync)``). A launch that
+   finds the channel busy (which the TAP never gives, see `JTAG request
+   channel`_) is dropped under the overrun rule of `Debug chain frame`_.
 
 iw_jchan_sys
    in: ``clk_i``, ``rst_ni``, ``jc_req_i``, ``jc_payload_i[40:0]``,
    ``tr_window_i`` (both raw, synchronized inside), ``dr_rdata_i[31:0]``. out:
-   ``jc_ack_o`` (flop), ``js_rsp_o[36:0]`` (flop), ``js_acc_valid_o``,
+   ``jc_ack_o`` (flop, toggles once per request served), ``js_rsp_o[36:0]`` (flop), ``js_acc_valid_o``,
    ``js_acc_write_o``, ``js_acc_addr_o[4:0]``, ``js_acc_wdata_o[31:0]`` (the
    access, valid for one clock), ``js_active_o`` (JTAG access window),
    ``js_len_err_o``, ``js_overrun_o`` (one-clock event pulses).
@@ -1106,7 +1157,8 @@ iw_mailbox
    only when H2C_FULL is clear before the edge; the chip takes the word on an
    edge with valid and ready; a chip word is taken on an edge with
    ``mbox_c2h_valid_i`` and ``mbox_c2h_ready_o``; ``mbox_c2h_ready_o`` is
-   NOT C2H_FULL as after the edge.
+   NOT C2H_FULL as after the edge, and 0 in reset, so that a chip leaving reset
+   earlier waits until the mailbox can store its word.
 
 Verification plan
 =================
