@@ -323,6 +323,13 @@ class Harness {
   bool bus_may_run_while_halted = false;
   // The access performed on the last rising edge (valid 0 if none), as the model took it.
   iw::HostAccess last_acc{false, false, 0, 0};
+  // Just before the last rising clk_i edge: mbox_c2h_ready_o (with mbox_c2h_valid_i, the
+  // chip's handshake on that edge) and rst_ni; and whether the system side was held in
+  // reset on that edge (rst_ni low or the reset synchronizer not yet released).
+  bool c2h_ready_before_edge = false;
+  bool rst_n_before_edge = false;
+  bool last_edge_in_reset = true;
+  bool rst_n() const { return rst_n_; }
   // trig_o pulses seen per watchpoint, and auxiliary port accesses seen on the pins.
   uint64_t trig_pulses[3] = {};
   uint64_t aux_accesses_ = 0;
@@ -621,6 +628,8 @@ class Harness {
       std::printf("TRACE %llu clk access %d %d 0x%02X 0x%08X events %d%d%d%d\n",
                   (unsigned long long)sched.now(), acc.valid, acc.write, acc.addr, acc.wdata,
                   ev.jtag_len, ev.jtag_overrun, ev.spi_frame, ev.spi_busy);
+    c2h_ready_before_edge = top_->mbox_c2h_ready_o;
+    rst_n_before_edge = rst_n_;
     top_->clk_i = 1;
     top_->eval();
     ++cyc_;
@@ -636,6 +645,7 @@ class Harness {
     }
     wd.tick();
     bool reset_edge = in_reset();
+    last_edge_in_reset = reset_edge;
     if (rst_n_ && release_edges_ < 2) ++release_edges_;
     if (reset_edge) {
       model.reset();

@@ -20,11 +20,12 @@ int main(int argc, char** argv) {
   Vtb_top* dut = h.dut();
 
   // The reset values of the specification: the halt cause, control and mailbox registers
-  // are 0, so every control output is 0 except mbox_c2h_ready_o (NOT C2H_FULL);
-  // spi_miso_oe_o is !CS_n. The frame state (bit count, MISO bit index), the channel's
-  // req, ack synchronizer, pending events and overrun-raised flag, the system side's ack
-  // and both responses are 0; READY is 0 while the channel is held in reset and, the
-  // channel out of reset with req low, 1 after. The derived resets follow rst_ni.
+  // are 0, so every control output is 0; mbox_c2h_ready_o is 0 too, with rst_ni low and
+  // after its rise until the first clk_i edge ("Top-level ports"); spi_miso_oe_o is !CS_n.
+  // The frame state (bit count, MISO bit index), the channel's req, ack synchronizer,
+  // pending events and overrun-raised flag, the system side's ack and both responses are
+  // 0; READY is 0 while the channel is held in reset and, the channel out of reset with
+  // req low, 1 after. The derived resets follow rst_ni.
   uint64_t scan_checks = 0;
   auto check_reset_state = [&](const char* phase, bool released, bool tdo_oe_before) {
     ++scan_checks;
@@ -37,7 +38,7 @@ int main(int argc, char** argv) {
              dut->monitor_irq_o);
     IW_CHECK(h.chk, dut->mbox_h2c_valid_o == 0, "%s: mbox_h2c_valid_o=%d, reset value 0", phase,
              dut->mbox_h2c_valid_o);
-    IW_CHECK(h.chk, dut->mbox_c2h_ready_o == 1, "%s: mbox_c2h_ready_o=%d, reset value 1", phase,
+    IW_CHECK(h.chk, dut->mbox_c2h_ready_o == 0, "%s: mbox_c2h_ready_o=%d, reset value 0", phase,
              dut->mbox_c2h_ready_o);
     IW_CHECK(h.chk, dut->spi_miso_oe_o == !dut->spi_cs_ni, "%s: spi_miso_oe_o=%d with CS_n=%d",
              phase, dut->spi_miso_oe_o, dut->spi_cs_ni);

@@ -1,6 +1,9 @@
 // Unit test of iw_mailbox against a C++ model written from the specification
-// ("Register map", mailbox control and data; "Units and their interfaces", iw_mailbox):
-// one host-to-chip and one chip-to-host word, their full bits, the sticky W1C flags.
+// ("Register map", mailbox control and data; "Units and their interfaces", iw_mailbox;
+// "Top-level ports", mbox_c2h_ready_o): one host-to-chip and one chip-to-host word, their
+// full bits, the sticky W1C flags, and mbox_c2h_ready_o at 0 while rst_ni is low, rising
+// on the first clk_i edge after the release, so that a chip word offered across a reset
+// is taken on the edge after that one.
 #include <cstdio>
 #include <memory>
 
@@ -36,13 +39,17 @@ enum Cover {
   kOverflowSetWins,
   kEmptyReadSetWins,
   kRstMidTraffic,
+  kOfferInReset,
+  kOfferOnReleaseEdge,
+  kTakeAfterRelease,
   kCoverCount
 };
 const char* kCoverName[kCoverCount] = {
     "push_ok",        "take",           "overflow",           "overflow_with_take",
     "chip_push",      "chip_held_off",  "pop_ok",             "empty_read",
     "empty_read_with_chip_push",        "overflow_clear",     "empty_read_clear",
-    "overflow_set_wins", "empty_read_set_wins", "rst_mid_traffic"};
+    "overflow_set_wins", "empty_read_set_wins", "rst_mid_traffic",
+    "offer_in_reset",    "offer_on_release_edge",            "take_after_release"};
 
 // Reference model: the state after each rising edge.
 struct Model {
@@ -52,11 +59,24 @@ struct Model {
   bool empty_read = false;
   uint32_t h2c_data = 0;
   uint32_t c2h_data = 0;
+  // mbox_c2h_ready_o, a flop: 0 in reset ("Top-level ports": 0 while the mailbox cannot
+  // store a word), then NOT C2H_FULL as after each edge, so it rises on the first edge
+  // after the release.
+  bool c2h_ready = false;
+  // Edges since the last release (1 on the first edge after it), and whether the chip
+  // offered a word on that first edge.
+  uint64_t edges_since_release = 0;
+  bool offered_on_release_edge = false;
   bool hit[kCoverCount] = {};
   // Words passed each way (their data is compared on every clock while held).
   uint64_t n_push = 0, n_take = 0, n_chip_in = 0, n_pop = 0, n_overflow = 0, n_empty_read = 0;
 
-  void reset() { h2c_full = c2h_full = overflow = empty_read = false; }
+  void reset() {
+    h2c_full = c2h_full = overflow = empty_read = false;
+    c2h_ready = false;
+    edges_since_release = 0;
+    offered_on_release_edge = false;
+  }
 
   void edge(const Inputs& in) {
     // Host-to-chip: a write is taken only when H2C_FULL is clear before the edge; the
@@ -64,9 +84,9 @@ struct Model {
     bool take = h2c_full && in.h2c_ready;
     bool push_ok = in.push && !h2c_full;
     bool overflow_set = in.push && h2c_full;
-    // Chip-to-host: a chip word is taken with valid and ready (= NOT C2H_FULL); a host
-    // read pops a full word, or finds it empty.
-    bool chip_in = in.c2h_valid && !c2h_full;
+    // Chip-to-host: a chip word is taken with valid and ready as it stood before the
+    // edge; a host read pops a full word, or finds it empty.
+    bool chip_in = in.c2h_valid && c2h_ready;
     bool pop_ok = in.pop && c2h_full;
     bool empty_set = in.pop && !c2h_full;
 
@@ -82,6 +102,13 @@ struct Model {
     if (overflow_set && take) hit[kOverflowWithTake] = true;
     if (chip_in) hit[kChipPush] = true;
     if (in.c2h_valid && c2h_full) hit[kChipHeldOff] = true;
+    ++edges_since_release;
+    if (in.c2h_valid && edges_since_release == 1) {
+      hit[kOfferOnReleaseEdge] = true;
+      offered_on_release_edge = true;
+    }
+    if (chip_in && edges_since_release == 2 && offered_on_release_edge)
+      hit[kTakeAfterRelease] = true;
     if (pop_ok) hit[kPopOk] = true;
     if (empty_set) hit[kEmptyRead] = true;
     if (empty_set && chip_in) hit[kEmptyReadWithChipPush] = true;
@@ -105,6 +132,7 @@ struct Model {
     // W1C: an event on the same edge wins over the clear.
     overflow = overflow_set ? true : ((in.flag_clr & 1) ? false : overflow);
     empty_read = empty_set ? true : ((in.flag_clr & 2) ? false : empty_read);
+    c2h_ready = !c2h_full;
   }
 };
 
@@ -173,8 +201,11 @@ class Bench {
                where, top_->mbox_h2c_data_o, m.h2c_data);
     IW_CHECK(checker_, top_->mb_c2h_full_o == m.c2h_full, "%s: mb_c2h_full_o %d, model %d", where,
              top_->mb_c2h_full_o, m.c2h_full);
-    IW_CHECK(checker_, top_->mbox_c2h_ready_o == !m.c2h_full, "%s: mbox_c2h_ready_o %d, model C2H_FULL %d",
-             where, top_->mbox_c2h_ready_o, m.c2h_full);
+    IW_CHECK(checker_, top_->mbox_c2h_ready_o == m.c2h_ready,
+             "%s: mbox_c2h_ready_o %d, model %d (C2H_FULL %d, rst_ni %d)", where,
+             top_->mbox_c2h_ready_o, m.c2h_ready, m.c2h_full, top_->rst_ni);
+    if (!top_->rst_ni)
+      IW_CHECK(checker_, !top_->mbox_c2h_ready_o, "%s: mbox_c2h_ready_o 1 with rst_ni low", where);
     uint32_t rdata = m.c2h_full ? m.c2h_data : 0;
     IW_CHECK(checker_, top_->mb_c2h_data_o == rdata, "%s: mb_c2h_data_o 0x%08x, model 0x%08x", where,
              top_->mb_c2h_data_o, rdata);
@@ -212,6 +243,7 @@ class Bench {
     // Every output is a function of the mailbox flops: an input change alone moves none.
     IW_CHECK(checker_, outs() == before, "outputs changed with the inputs, without a clock edge");
     if (rst_at == 1) assert_reset();
+    if (in_reset_ && in.c2h_valid) model_.hit[kOfferInReset] = true;
     if (!next_edge().rising) checker_.fail("edge order: expected rising");
     top_->clk_i = 1;
     eval();
@@ -351,18 +383,85 @@ class Bench {
     cycle(in);
   }
 
+  // mbox_c2h_ready_o across a reset ("Top-level ports"): 0 from the assertion (no clock
+  // edge needed), on every edge in reset and after the release until the first edge
+  // after it, on which it rises (C2H is empty); a chip word offered all along is not
+  // taken on that edge (ready was 0 before it) but on the next. full_before: a chip word
+  // fills C2H first, so ready is 0 before the reset too. rst_at: rst_ni falls before the
+  // rising edge with the word offered (1) or after it (2). valid_on_release_edge: the
+  // word is offered on the first edge after the release, or only from the one after.
+  void reset_release(bool full_before, int rst_at, bool valid_on_release_edge) {
+    const uint32_t held = (uint32_t)rng_.bits(32), offer = (uint32_t)rng_.bits(32) | 1u;
+    char what[160];
+    std::snprintf(what, sizeof what, "reset with C2H %s, rst_ni falling %s the edge, %s",
+                  full_before ? "full" : "empty", rst_at == 1 ? "before" : "after",
+                  valid_on_release_edge ? "offered on the release edge" : "offered after it");
+    Inputs in = idle();
+    if (full_before) {
+      in.c2h_valid = true;
+      in.c2h_data = held;
+      cycle(in);
+      expect(top_->mb_c2h_full_o && !top_->mbox_c2h_ready_o, "chip word fills C2H: not ready");
+    } else {
+      expect(!top_->mb_c2h_full_o && top_->mbox_c2h_ready_o, "C2H empty before the reset: ready");
+    }
+    // The chip offers its word; with rst_ni falling after the edge and C2H empty it would
+    // be taken on that edge, so it is offered from the next one.
+    in = idle();
+    in.c2h_valid = rst_at == 1 || full_before;
+    in.c2h_data = offer;
+    cycle(in, rst_at);
+    IW_CHECK(checker_, !top_->mbox_c2h_ready_o && !top_->mb_c2h_full_o && top_->mb_c2h_data_o == 0,
+             "%s: rst_ni low: mbox_c2h_ready_o %d, C2H_FULL %d, data 0x%08x; expected 0, 0, 0",
+             what, top_->mbox_c2h_ready_o, top_->mb_c2h_full_o, top_->mb_c2h_data_o);
+    // Held in reset for 1 to 3 more edges with the word offered, released just after the
+    // last of them.
+    const int hold = (int)rng_.range(1, 3);
+    in = idle();
+    in.c2h_valid = true;
+    in.c2h_data = offer;
+    for (int k = 0; k < hold; ++k) {
+      cycle(in, 0, k == hold - 1);
+      IW_CHECK(checker_, !top_->mbox_c2h_ready_o && !top_->mb_c2h_full_o,
+               "%s: edge %d in reset%s: mbox_c2h_ready_o %d, C2H_FULL %d; expected 0, 0", what,
+               k + 1, k == hold - 1 ? " and its release" : "", top_->mbox_c2h_ready_o,
+               top_->mb_c2h_full_o);
+    }
+    // The first edge after the release: ready rises, the word is not taken on it.
+    in.c2h_valid = valid_on_release_edge;
+    cycle(in);
+    IW_CHECK(checker_, top_->mbox_c2h_ready_o && !top_->mb_c2h_full_o && top_->mb_c2h_data_o == 0,
+             "%s: first edge after the release: mbox_c2h_ready_o %d, C2H_FULL %d, data 0x%08x; "
+             "expected 1, 0, 0",
+             what, top_->mbox_c2h_ready_o, top_->mb_c2h_full_o, top_->mb_c2h_data_o);
+    // The next edge with valid takes the word.
+    in.c2h_valid = true;
+    cycle(in);
+    IW_CHECK(checker_,
+             !top_->mbox_c2h_ready_o && top_->mb_c2h_full_o && top_->mb_c2h_data_o == offer,
+             "%s: second edge after the release: mbox_c2h_ready_o %d, C2H_FULL %d, data 0x%08x; "
+             "expected 0, 1, 0x%08x",
+             what, top_->mbox_c2h_ready_o, top_->mb_c2h_full_o, top_->mb_c2h_data_o, offer);
+    in = idle();
+    in.pop = true;
+    cycle(in);
+    expect(!top_->mb_c2h_full_o && top_->mbox_c2h_ready_o, "pop after the reset: empty, ready");
+  }
+
   int run() {
     // Random initial state, then an asynchronous reset before the first clock edge (the
     // system reset is asserted at power-up).
     eval();
     cycle(random_inputs(0.5, 0.5, 0.5, 0.5, 0.5), 1);
-    IW_CHECK(checker_, !top_->mbox_h2c_valid_o && top_->mbox_c2h_ready_o && !top_->mb_h2c_full_o &&
+    IW_CHECK(checker_, !top_->mbox_h2c_valid_o && !top_->mbox_c2h_ready_o && !top_->mb_h2c_full_o &&
                            !top_->mb_c2h_full_o && !top_->mb_h2c_overflow_o &&
                            !top_->mb_c2h_empty_read_o && top_->mb_c2h_data_o == 0,
-             "reset values: no word either way, ready, no flags, reads 0");
+             "reset values: no word either way, not ready, no flags, reads 0");
     for (int i = 0; i < 3; ++i) cycle(random_inputs(0.5, 0.5, 0.5, 0.5, 0.5), 0, i == 2);
 
     directed();
+    for (int variant = 0; variant < 8; ++variant)
+      reset_release((variant & 1) != 0, (variant & 2) ? 2 : 1, (variant & 4) != 0);
 
     uint64_t cycles = args_.num("cycles", 20000);
     double rst_rate = args_.real("rst_rate", 0.0005);
