@@ -52,9 +52,8 @@ Top-level ports
 
 Every input is sampled on rising ``clk_i``; ``trig_pin_i`` is asynchronous and
 goes through a two-flop synchronizer. ``reg_rdata_o`` is the one output: a
-combinational read of flops, selected by ``reg_valid_i``, ``reg_write_i`` and
-``reg_addr_i`` in the same clock (see `Register port`_). Parameters outside
-their legal values fail elaboration.
+combinational read of flops, selected by ``reg_addr_i`` alone in the same clock
+(see `Register port`_). Parameters outside their legal values fail elaboration.
 
 ================ ===== ===== ===================================================================
 port             dir   width meaning
@@ -76,7 +75,7 @@ reg_valid_i      in    1     a register access this clock
 reg_write_i      in    1     1 write, 0 read
 reg_addr_i       in    8     register address
 reg_wdata_i      in    32    write data
-reg_rdata_o      out   32    read data of the addressed register (0 unless a read is present)
+reg_rdata_o      out   32    read data of the register at ``reg_addr_i``, whatever the access
 ================ ===== ===== ===================================================================
 
 Clocks and resets
@@ -265,14 +264,17 @@ Register port
 
 One access per clock on ``reg_valid_i``; a write lands on the rising edge that
 ends its cycle (the *access edge*). A read returns the register as it stands
-before the access edge: ``reg_rdata_o`` is a combinational mux of flops
-selected by ``reg_addr_i``, 0 unless ``reg_valid_i = 1`` and ``reg_write_i =
-0``, sampled by the host on the access edge (zero wait states). The path from
-``reg_addr_i`` to ``reg_rdata_o`` is therefore combinational; the constraints
-give it half a clock period, a quarter each to the host's flops on either side.
-A read's side
-effect (the data window's pop) happens on the access edge. Reserved addresses
-and bits read 0 and ignore writes; writes to read-only registers are ignored.
+before the access edge: ``reg_rdata_o`` is a combinational mux of flops selected
+by ``reg_addr_i`` alone, sampled by the host on the access edge (zero wait
+states). It shows the addressed register on every clock, with or without an
+access: ``reg_valid_i`` and ``reg_write_i`` do not gate it, so the read data does
+not wait for the host's access decodes, and the host uses it only on a read. The
+path from ``reg_addr_i`` to ``reg_rdata_o`` is therefore combinational; the
+constraints give it half a clock period, a quarter each to the host's flops on
+either side. A read's side effect (the data window's pop) happens only on the
+access edge of a read (``reg_valid_i = 1``, ``reg_write_i = 0``);
+``reg_rdata_o`` showing RD_DATA without one pops nothing. Reserved addresses and
+bits read 0 and ignore writes; writes to read-only registers are ignored.
 W1C: writing 1 clears a bit, an event on the same edge wins.
 
 Effects of an access landing at edge E:

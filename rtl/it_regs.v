@@ -78,7 +78,6 @@ module it_regs #(
   reg [31:0] rg_status;
   reg [31:0] rg_qual_ctrl;
   reg [31:0] rg_table_word;
-  reg [31:0] rg_read;
   reg [31:0] rg_config_word;
   reg [31:0] rg_ptr_word;
   integer seg;
@@ -153,7 +152,9 @@ module it_regs #(
     end
   end
 
-  // Read side: every source is a flop, so the answer settles within the access clock.
+  // Read side: every source is a flop and the mux is selected by the address alone, so
+  // the answer does not wait for the host's access decodes (valid, write), which arrive
+  // late in the clock; only the pop is qualified by them.
   always @(*) begin
     rg_status                                 = 32'd0;
     rg_status[IT_STAT_STATE_LSB+:IT_STATE_W]  = cp_state_i;
@@ -192,20 +193,19 @@ module it_regs #(
     rg_ptr_word[IT_PTR_SEG_LSB+:IT_SEG_W]                  = ro_ptr_seg_i;
 
     case (reg_addr_i)
-      IT_ADDR_CONFIG: rg_read = rg_config_word;
-      IT_ADDR_STATUS: rg_read = rg_status;
-      IT_ADDR_PRE: rg_read = {16'd0, rg_pre_o};
-      IT_ADDR_POST: rg_read = {16'd0, rg_post_o};
-      IT_ADDR_TRIG_SEL: rg_read = {27'd0, rg_trig_sel_o};
-      IT_ADDR_QUAL_CTRL: rg_read = rg_qual_ctrl;
-      IT_ADDR_QUAL_ADDR: rg_read = rg_qual_addr_o;
-      IT_ADDR_QUAL_ADDR_MASK: rg_read = rg_qual_addr_mask_o;
-      IT_ADDR_ID: rg_read = RG_ID;
-      IT_ADDR_RD_PTR: rg_read = rg_ptr_word;
-      IT_ADDR_RD_DATA: rg_read = ro_word_i;
-      default: rg_read = rg_table_hit ? rg_table_word : 32'd0;
+      IT_ADDR_CONFIG: reg_rdata_o = rg_config_word;
+      IT_ADDR_STATUS: reg_rdata_o = rg_status;
+      IT_ADDR_PRE: reg_rdata_o = {16'd0, rg_pre_o};
+      IT_ADDR_POST: reg_rdata_o = {16'd0, rg_post_o};
+      IT_ADDR_TRIG_SEL: reg_rdata_o = {27'd0, rg_trig_sel_o};
+      IT_ADDR_QUAL_CTRL: reg_rdata_o = rg_qual_ctrl;
+      IT_ADDR_QUAL_ADDR: reg_rdata_o = rg_qual_addr_o;
+      IT_ADDR_QUAL_ADDR_MASK: reg_rdata_o = rg_qual_addr_mask_o;
+      IT_ADDR_ID: reg_rdata_o = RG_ID;
+      IT_ADDR_RD_PTR: reg_rdata_o = rg_ptr_word;
+      IT_ADDR_RD_DATA: reg_rdata_o = ro_word_i;
+      default: reg_rdata_o = rg_table_hit ? rg_table_word : 32'd0;
     endcase
-    reg_rdata_o = rg_rd ? rg_read : 32'd0;
   end
 
   assign rg_arm_wr_o    = rg_arm_d;
