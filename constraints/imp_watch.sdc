@@ -58,22 +58,65 @@ set_load 2.0 [all_outputs]
 # System ports are launched and captured by the chip's flops on clk_i: 40% of the period
 # for the far flop's clock-to-output (or setup) and the wire, 60% left to imp-watch.
 set iw_sys_io_delay [expr {0.4 * $iw_clk_period}]
-set iw_sys_inputs [get_ports {bus_valid_i bus_addr_i* bus_data_i* bus_ctrl_i* \
-    bus_extern_i* mbox_h2c_ready_i mbox_c2h_data_i* mbox_c2h_valid_i}]
-set iw_sys_outputs [get_ports {break_o freeze_o dbgack_o intdis_o monitor_irq_o \
-    mbox_h2c_data_o* mbox_h2c_valid_o mbox_c2h_ready_o}]
-set_input_delay -clock clk_i $iw_sys_io_delay $iw_sys_inputs
-set_output_delay -clock clk_i $iw_sys_io_delay $iw_sys_outputs
 
-# Cross-trigger pins and the auxiliary register port face companion blocks on clk_i, with
-# the same 40% outside. trig_o and aux_addr_o are flops. aux_valid_o, aux_write_o and
-# aux_wdata_o are decodes of the arbitrated access (from the channel and SPI flops), and
-# aux_rdata_i, sampled on the access edge, runs through the read mux into the JTAG and
-# SPI response flops: each has the 60% on chip (specification, "Top-level ports").
-set iw_aux_inputs [get_ports {ext_halt_i aux_rdata_i*}]
-set iw_aux_outputs [get_ports {trig_o* aux_valid_o aux_write_o aux_addr_o* aux_wdata_o*}]
-set_input_delay -clock clk_i $iw_sys_io_delay $iw_aux_inputs
-set_output_delay -clock clk_i $iw_sys_io_delay $iw_aux_outputs
+# Hold at the clk_i ports needs its own minimum delays: a port with one value has it as
+# its minimum too, which would meet every port hold check by hundreds of ps whatever the
+# netlist. The far flop is taken as an ASAP7 DFFHQNx1 with no logic in between.
+# Inputs: its clock-to-output at the fast corner (about 30 ps into a light load) and
+# 5 ps of short wire; its own clock insertion delay is not credited, so after the clock
+# tree the input hold checks are pessimistic by imp-watch's insertion delay.
+set iw_sys_in_min 35
+# Outputs: its hold time, the larger of the two corners (the slow one), for clock and
+# data slews up to 40 ps.
+set iw_sys_hold 30
+# OpenSTA, as SDC, checks hold at an output against the capture edge minus the minimum
+# output delay (data must stay until -min after the edge), so a far flop's hold
+# requirement H is a minimum output delay of -H.
+set iw_sys_out_min [expr {-$iw_sys_hold}]
+
+proc iw_in_delay {clock max min ports} {
+  set_input_delay -clock $clock -max $max $ports
+  set_input_delay -clock $clock -min $min $ports
+}
+proc iw_out_delay {clock max min ports} {
+  set_output_delay -clock $clock -max $max $ports
+  set_output_delay -clock $clock -min $min $ports
+}
+
+iw_in_delay clk_i $iw_sys_io_delay $iw_sys_in_min [get_ports {bus_valid_i bus_addr_i* \
+    bus_data_i* bus_ctrl_i* bus_extern_i* mbox_h2c_ready_i mbox_c2h_data_i* \
+    mbox_c2h_valid_i}]
+iw_out_delay clk_i $iw_sys_io_delay $iw_sys_out_min [get_ports {break_o freeze_o dbgack_o \
+    intdis_o monitor_irq_o mbox_h2c_data_o* mbox_h2c_valid_o mbox_c2h_ready_o}]
+
+# Cross-trigger pins face companion blocks on clk_i with the same 40% outside; trig_o is a
+# flop.
+iw_in_delay clk_i $iw_sys_io_delay $iw_sys_in_min [get_ports ext_halt_i]
+iw_out_delay clk_i $iw_sys_io_delay $iw_sys_out_min [get_ports trig_o*]
+
+# Auxiliary register port (specification, "Top-level ports"). The read path runs through
+# two blocks in one period: the INDEX flop drives aux_addr_o, the companion's read mux
+# (selected by it or by the companion's own flops, never by the decodes below) drives
+# aux_rdata_i, and imp-watch's read mux takes it into the JTAG and SPI response flops on
+# the access edge. aux_addr_o must be out by 10% of the period after the clock edge at
+# clk_i (its output delay is the other 90%); once the clock tree is built that 10% holds
+# the INDEX flop's clock insertion delay as well as its clock-to-output and wire. The
+# companion's mux has the next 30%, so aux_rdata_i is in by 40%, the input delay of
+# every system input, and imp-watch has the 60% to its response flops.
+set iw_aux_addr_arrival [expr {0.1 * $iw_clk_period}]
+set iw_aux_mux_budget   [expr {0.3 * $iw_clk_period}]
+set iw_aux_rdata_delay  [expr {$iw_aux_addr_arrival + $iw_aux_mux_budget}]
+if {$iw_aux_rdata_delay != $iw_sys_io_delay} {
+  error "imp_watch.sdc: the auxiliary read budget does not sum to the system input delay"
+}
+iw_out_delay clk_i [expr {$iw_clk_period - $iw_aux_addr_arrival}] $iw_sys_out_min \
+    [get_ports aux_addr_o*]
+iw_in_delay clk_i $iw_aux_rdata_delay $iw_sys_in_min [get_ports aux_rdata_i*]
+# aux_valid_o, aux_write_o and aux_wdata_o are decodes of the arbitrated access (from the
+# channel and SPI flops) with the 60% on chip, so they are out by 60% of the period: a
+# companion takes them only into its flops on the access edge, never into its read data.
+iw_out_delay clk_i $iw_sys_io_delay $iw_sys_out_min \
+    [get_ports {aux_valid_o aux_write_o aux_wdata_o*}]
 
 # The probe drives TMS and TDI on falling TCK (IEEE 1149.1) and samples TDO on rising TCK;
 # 25% of the period each way for the probe's clock-to-output or setup and the cable,
@@ -123,12 +166,12 @@ set iw_ss_index   [iw_regs u_spi_shift ss_index_q]
 # test_mode_i is static and tied 0 in function; it only swaps the block's own resets for
 # rst_ni in scan test. Functional timing is therefore analysed with it held at 0, which
 # also leaves the reset bypass paths untimed. It gets a delay like every other input.
-set_input_delay -clock clk_i $iw_sys_io_delay [get_ports test_mode_i]
+iw_in_delay clk_i $iw_sys_io_delay $iw_sys_in_min [get_ports test_mode_i]
 set_case_analysis 0 [get_ports test_mode_i]
 
 # ---- Asynchronous resets ---------------------------------------------------------------
 # The reset pins get a delay only so that every input has one; no path from them is timed.
-set_input_delay -clock clk_i $iw_sys_io_delay [get_ports rst_ni]
+iw_in_delay clk_i $iw_sys_io_delay $iw_sys_in_min [get_ports rst_ni]
 set_input_delay -clock tck_i -clock_fall $iw_tck_io_delay [get_ports trst_ni]
 # rst_ni asserts asynchronously and reaches only the reset synchronizers (clk_i and the
 # TCK channel), whose two flops absorb a release near an edge and time the release.

@@ -267,12 +267,24 @@ ends its cycle (the *access edge*). A read returns the register as it stands
 before the access edge: ``reg_rdata_o`` is a combinational mux of flops selected
 by ``reg_addr_i`` alone, sampled by the host on the access edge (zero wait
 states). It shows the addressed register on every clock, with or without an
-access: ``reg_valid_i`` and ``reg_write_i`` do not gate it, so the read data does
-not wait for the host's access decodes, and the host uses it only on a read. The
-path from ``reg_addr_i`` to ``reg_rdata_o`` is therefore combinational; the
-constraints give it half a clock period, a quarter each to the host's flops on
-either side. A read's side effect (the data window's pop) happens only on the
-access edge of a read (``reg_valid_i = 1``, ``reg_write_i = 0``);
+access: ``reg_valid_i`` and ``reg_write_i`` do not gate it, so the read data
+does not wait for the host's access decodes, and the host uses it only on a
+read. The path from ``reg_addr_i`` to ``reg_rdata_o`` is therefore
+combinational, and the constraints (``constraints/imp_trace.sdc``) follow the
+host's budget for the read path through both blocks in one period (imp-watch
+specification, "Top-level ports"): ``reg_addr_i``, the host's INDEX flop, is in
+by 200 ps (10% of the period) after the clock edge (input delay 200 ps); the
+address-to-read-data mux has 600 ps (30%), so ``reg_rdata_o`` is out by 800 ps
+(output delay 1200 ps, the host's 60% from its pin to its response flops); a
+flop's path to ``reg_rdata_o`` has those 800 ps, which after the clock tree hold
+imp_trace's clock insertion delay. ``reg_valid_i``, ``reg_write_i`` and
+``reg_wdata_i`` are the host's decodes of its access, in by 1200 ps (input delay
+1200 ps), and reach only flops, on the access edge, in the remaining 800 ps.
+Every input of the block also has a minimum input delay of 35 ps for its hold
+check (the far flop's clock-to-output at the fast corner, an ASAP7 DFFHQNx1, and
+a short wire), and ``reg_rdata_o`` a minimum output delay of -30 ps (a far
+flop's hold time of 30 ps). A read's side effect (the data window's pop) happens
+only on the access edge of a read (``reg_valid_i = 1``, ``reg_write_i = 0``);
 ``reg_rdata_o`` showing RD_DATA without one pops nothing. Reserved addresses and
 bits read 0 and ignore writes; writes to read-only registers are ignored.
 W1C: writing 1 clears a bit, an event on the same edge wins.
