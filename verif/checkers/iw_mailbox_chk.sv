@@ -84,10 +84,12 @@ module iw_mailbox_chk (
   a_c2h_ready_high_while_empty :
   assert property (!mb_c2h_full_o |-> mbox_c2h_ready_o);
 
-  // Not ready in reset nor on the first clock after it, where the mailbox's own flops
-  // may still be held by the reset synchronizer: no chip word is taken there.
+  // Not ready on the first clock after a reset, where the mailbox's own flops may still
+  // be held by the reset synchronizer: no chip word is taken there. Checked out of reset
+  // only: on the first edge of a simulation from random state no flop here is known
+  // yet (the bench checks ready in reset; the formal wrapper proves it).
   a_c2h_not_ready_in_reset :
-  assert property (disable iff (1'b0) !chk_started_q |-> !mbox_c2h_ready_o);
+  assert property (disable iff (!rst_ni) !chk_started_q |-> !mbox_c2h_ready_o);
 
   a_c2h_data_zero_while_empty :
   assert property (!mb_c2h_full_o |-> mb_c2h_data_o == 32'd0);
