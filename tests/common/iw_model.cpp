@@ -188,6 +188,7 @@ void Model::reset() {
   h2c_data_ = 0;
   c2h_full_ = false;
   c2h_data_ = 0;
+  c2h_ready_ = false;
   h2c_overflow_ = c2h_empty_read_ = false;
   aux_addr_ = 0;
   for (WpUnitModel& w : wp_) w.reset();
@@ -362,7 +363,8 @@ uint32_t Model::step(const HostAccess& access, const BusPins& pins, const ChipPi
   // Mailbox. Host write: taken only when H2C_FULL is clear before the edge, else
   // dropped with H2C_OVERFLOW. The chip takes the word on an edge with valid and ready.
   // Host read: pops the chip word and clears C2H_FULL, or reads 0 with C2H_EMPTY_READ.
-  // A chip word is taken on an edge with c2h_valid and c2h_ready (= NOT C2H_FULL).
+  // A chip word is taken on an edge with c2h_valid and c2h_ready, a flop: 0 in reset,
+  // then NOT C2H_FULL as after each edge.
   const bool push = wr && addr == reg::kMboxData;
   const bool pop = rd && addr == reg::kMboxData;
   bool ovf_event = false, er_event = false;
@@ -383,7 +385,7 @@ uint32_t Model::step(const HostAccess& access, const BusPins& pins, const ChipPi
     if (c2h_full_) c2h_full_next = false;
     else er_event = true;
   }
-  if (!c2h_full_ && chip.c2h_valid) {  // exclusive with a pop that finds C2H_FULL
+  if (c2h_ready_ && chip.c2h_valid) {  // exclusive with a pop that finds C2H_FULL
     c2h_full_next = true;
     c2h_data_next = chip.c2h_data;
   }
@@ -393,6 +395,7 @@ uint32_t Model::step(const HostAccess& access, const BusPins& pins, const ChipPi
   h2c_data_ = h2c_data_next;
   c2h_full_ = c2h_full_next;
   c2h_data_ = c2h_data_next;
+  c2h_ready_ = !c2h_full_next;
 
   // Auxiliary port: the companion sees the access on this edge, with the old INDEX;
   // AUTOINC steps INDEX after it. AUX_ADDR keeps bits 31 and 7:0.
@@ -442,7 +445,7 @@ ModelOutputs Model::outputs() const {
   o.monitor_irq = halt_.monitor_irq();
   o.h2c_valid = h2c_full_;
   o.h2c_data = h2c_data_;
-  o.c2h_ready = !c2h_full_;
+  o.c2h_ready = c2h_ready_;
   o.trig = halt_.trig();
   o.aux_addr = aux_index();
   return o;

@@ -346,6 +346,7 @@ class Model {
   uint32_t h2c_data_ = 0;
   bool c2h_full_ = false;
   uint32_t c2h_data_ = 0;
+  bool c2h_ready_ = false;  // mbox_c2h_ready_o, a flop that resets to 0
   bool h2c_overflow_ = false, c2h_empty_read_ = false;
   // Auxiliary port.
   uint32_t aux_addr_ = 0;  // bit 31 AUTOINC, bits 7:0 INDEX
