@@ -9,7 +9,41 @@ its failure is reported as KNOWN-FAIL and kept out of the failed count.
 Failing tests
 =============
 
-None.
+- The JTAG request channel RTL (``iw_jchan_tck``, ``iw_jchan_sys``) is still the
+  four-phase handshake; the specification's channel is two-phase (toggle), "JTAG request
+  channel". Every run of the channel's unit test checks the toggle rules and fails on
+  it: ``test:jchan/ratio10_plain``, ``test:jchan/ratio10_jitter``,
+  ``test:jchan/ratio10_clkjitter``, ``test:jchan/ratio10_tck_stop``,
+  ``test:jchan/ratio10_reset``, ``test:jchan/ratio3_mixed``,
+  ``test:jchan/ratio1_retry``, ``test:jchan/ratio1_busy``, ``test:jchan/ratio1_reset``,
+  ``test:jchan/ratio0p5_mixed``, ``test:jchan/ratio0p25_retry``,
+  ``test:jchan/ratio0p25_busy``, ``test:jchan/ratio0p25_short_retry``,
+  ``test:jchan/ratio10_trst``, ``test:jchan/ratio1_trst``,
+  ``test:jchan/ratio0p25_trst_reset``, ``test:jchan/ratio3_trst_mixed``,
+  ``test:jchan/ratio1_livelock_rti1``, ``test:jchan/ratio1_livelock_rti2``,
+  ``test:jchan/ratio0p25_livelock_rti1``, ``test:jchan/ratio0p25_livelock_rti2``,
+  ``test:jchan/slow12_retry``, ``test:jchan/slow12_busy``, ``test:jchan/slow24_retry``,
+  ``test:jchan/slow24_trst_reset``, ``test:jchan/slow24_livelock_rti1``,
+  ``test:jchan/directed_event_bits``, ``test:jchan/directed_event_bits_slow24``. On the
+  four-phase channel the event bits are written only with req rising, so ACCESS stays 1
+  after an access (the directed cases), req falls after the ack (a change of req with
+  nothing to send), and at the slow clocks the return phase drops scans that captured
+  READY=1.
+- ``test:top_jtag_ratio/ratio16_s2``, ``test:top_jtag_ratio/ratio20``,
+  ``test:top_jtag_ratio/ratio24_s1``, ``test:top_jtag_ratio/ratio24_s2`` and
+  ``test:top_jtag_ratio/ratio24_sync_jitter_s2``: with the system clock 16, 20 and 24
+  times slower than TCK the four-phase channel drops debug-chain scans that captured
+  READY=1 (their Update-DR meets the return phase of the previous handshake, while
+  ack_sync is still high): 12, 6, 15, 16 and 15 of the 30 writes are lost, and the
+  read-back of 0x08 or of debug status returns an older word.
+- ``test:top_jtag_ratio/ratio16`` and ``test:top_jtag_ratio/ratio24_sync_jitter``
+  stop at the first ``clk_i`` edge of power-up, before any scan, on the mailbox
+  checker's ``a_c2h_not_ready_in_reset``. By reasoning, not traced: on these seeds
+  ``mbox_c2h_ready_o`` starts at a random 1, and the system reset, low from time 0 with
+  no falling edge, reaches the flop only on that first edge, where the property already
+  samples it. The same stop ends ``top_reset/clock_and_sync_jitter`` with this mailbox
+  and checker (seen with a two-phase channel written from the specification to check
+  these tests, which the repository does not hold).
 
 Missed targets
 ==============
@@ -44,6 +78,17 @@ Known weaknesses
   one JTAG length or overrun event may be lost or raised spuriously. The record
   itself is loaded half a TCK earlier by flops that TRST_n does not reset, so an
   access is executed whole or not at all. Found by design review, not by a test.
+- ``top_test_mode`` takes ``obs_jc_req_o`` high as "a JTAG request launched, not yet
+  served" (four-phase); with the two-phase channel req is high for every other request
+  only. The top-level harness (``tests/top/harness/tb_top.sv``) also reads the channel's
+  internal names (``jc_req_q``, ``jc_ack_sync``, ``jc_pend_ovr_q``, ``jc_pend_len_q``,
+  ``jc_ovr_raised_q``, ``jc_rst_n``) for its observation ports.
+- With the two-phase channel a rogue launch (a debug-chain Update-DR launching after
+  its capture showed READY=0, which the TAP never gives) can find the channel free on
+  its falling edge while the record flops were still frozen on the rising edge before:
+  a channel guarded by "free" alone then sends the previous record again. The
+  specification promises the record only for scans that captured READY=1; the unit
+  test counts these launches and checks the record of the others.
 - The JTAG overrun event counts once per run of dropped scans (specification,
   "Debug chain frame"): if software clears JTAG_OVERRUN over SPI in the middle of
   such a run, the later drops of that run do not set it again.

@@ -5,7 +5,9 @@
 // host sent, once, within the specification's 4-clock budget; outputs, JTAG captures and
 // SPI responses are compared against the model and the specification's layouts. SPI
 // frames are refused or executed by the JTAG access-window rule, and a system reset
-// drops what is in flight, as the specification's crossing and reset rules say.
+// drops what is in flight, as the specification's crossing and reset rules say. A
+// debug-chain scan that captured READY=1 is executed whenever the channel's TCK half is
+// out of reset at its Update-DR, at any clock ratio (two-phase request channel).
 // trig_o and aux_addr_o are compared on every clock; the auxiliary port's strobes are
 // compared with the decode of the access before each edge, and a stand-in companion
 // (iw::AuxCompanion, the same as the model's) answers on aux_rdata_i from its flops and
@@ -343,7 +345,7 @@ class Harness {
   // TCK edges since its release (its reset synchronizer); the count stops at 3.
   bool tck_half_active() const { return rst_n_ && tck_rst_edges_ >= 2; }
   uint64_t jtag_updates_in_reset = 0;  // debug or select Update-DRs the channel dropped
-  uint64_t jtag_undecided_drops = 0;   // READY=1 scans dropped where the harness allowed it
+  uint64_t jtag_undecided_drops = 0;   // READY=1 scans dropped by a channel leaving reset
 
  private:
   std::unique_ptr<VerilatedContext> ctx_;
@@ -373,9 +375,10 @@ class Harness {
     uint64_t cs_fall_ps = 0, cs_rise_ps = 0;
     bool expect_busy = false;    // tagged by the test: must be refused
     bool may_frame_err = false;  // CS_n fell too near a reset release to decide
-    // JTAG only: captured READY=1, but its Update-DR came where the harness can't be sure
-    // the channel was free (a handshake not surely back to idle, or the channel's first
-    // edge out of reset), so it may be dropped instead, under the overrun rule.
+    // JTAG only: captured READY=1 before a system reset, with its Update-DR on the
+    // channel's first edge out of reset, where the harness can't be sure that the TCK half
+    // has left reset: executed, or dropped without a flag ("Bad input", rst_ni low in
+    // operation). A READY=1 scan with the channel out of reset is always executed.
     bool may_drop = false;
   };
   struct Window {
@@ -562,8 +565,7 @@ class Harness {
       jtag.pre_edge(e, top_->tdo_o, top_->tdo_oe_o);
       if (e.rising) {
         if (rst_n_ && tck_rst_edges_ < 3) ++tck_rst_edges_;
-        if ((hs_phase_ == kHsServed || hs_phase_ == kHsAckLow) && ++hs_count_ >= 3)
-          hs_phase_ = hs_phase_ == kHsServed ? kHsAckSeen : kHsIdle;
+        if (hs_phase_ == kHsServed && ++hs_count_ >= 3) hs_phase_ = kHsIdle;
         // tr_window clears on the rising edge that leaves Update-DR.
         if (state_before == iw::tap::kUpdateDr) close_window();
       }
@@ -574,10 +576,6 @@ class Harness {
       // window open): at the rated clocks, with the synchronizers' extra cycle, within
       // kEventTckFalls falling edges with the window closed. Its event window starts on
       // the last of them.
-      if (!e.rising && hs_phase_ == kHsAckSeen) {
-        hs_phase_ = kHsReqLow;
-        hs_count_ = 0;
-      }
       if (!e.rising && !(windows_.size() && windows_.back().open))
         for (auto& x : exp_ev_)
           if ((x.kind == kEvJtagLen || x.kind == kEvJtagOverrun) && ++x.tck_falls <= kEventTckFalls)
@@ -630,10 +628,6 @@ class Harness {
       ++aux_accesses_;
     }
     ++clk_rises_;
-    if (hs_phase_ == kHsReqLow && ++hs_count_ >= 5) {
-      hs_phase_ = kHsAckLow;
-      hs_count_ = 0;
-    }
     wd.tick();
     bool reset_edge = in_reset();
     if (rst_n_ && release_edges_ < 2) ++release_edges_;
@@ -815,17 +809,6 @@ class Harness {
         exp_ev_.erase(it);
         continue;
       }
-      // A JTAG Update-DR that may have been dropped, with its overrun event.
-      if (k == kEvJtagOverrun && !ovr_raised_) {
-        auto jr = std::find_if(exp_acc_.begin(), exp_acc_.end(),
-                               [](const ExpAccess& e) { return e.jtag && e.may_drop; });
-        if (jr != exp_acc_.end()) {
-          chk.count_check();
-          ovr_raised_ = true;
-          exp_acc_.erase(jr);
-          continue;
-        }
-      }
       // An SPI frame that may be refused (JTAG window) or dropped (cut by a reset).
       if (k == kEvSpiBusy || k == kEvSpiFrame) {
         auto fr = std::find_if(exp_acc_.begin(), exp_acc_.end(), [k](const ExpAccess& e) {
@@ -886,13 +869,8 @@ class Harness {
   void expire() {
     for (auto it = exp_acc_.begin(); it != exp_acc_.end();) {
       if (cyc_ - it->ev_cyc > (uint64_t)kLandingBudget && it->may_drop) {
-        // Dropped: the first drop since the last executed access owes an overrun event,
-        // which leaves once the channel is free.
+        // Dropped by the TCK half still in reset: no access and no flag.
         ++jtag_undecided_drops;
-        if (!ovr_raised_) {
-          expect_event(kEvJtagOverrun);
-          ovr_raised_ = true;
-        }
         it = exp_acc_.erase(it);
       } else if (cyc_ - it->ev_cyc > (uint64_t)kLandingBudget) {
         chk.fail("access 0x%010llX not at the register file within %d clocks of its event",
@@ -999,7 +977,7 @@ class Harness {
       if (ready) {
         ExpAccess e{lsb_value(ev.tdi, ev.tdi.size() - 38, 38), cyc_, true, -1};
         // Two rising edges since the release: the channel left reset on the last one.
-        e.may_drop = tck_rst_edges_ == 2 || hs_phase_ != kHsIdle;
+        e.may_drop = tck_rst_edges_ == 2;
         if (trace_)
           std::printf("TRACE %llu debug update 0x%010llX handshake phase %d ovr %d\n",
                       (unsigned long long)sched.now(), (unsigned long long)e.rec, hs_phase_,
@@ -1116,12 +1094,12 @@ class Harness {
   // JTAG: the last capture found the channel's TCK half in reset; an overrun event was
   // raised since the last executed access or reset.
   bool cap_in_reset_ = false, ovr_raised_ = false;
-  // The request channel's four-phase handshake, as far as the harness can bound it from
-  // the pins: launched; served (ack rises; seen in TCK within 3 rising edges, one for the
-  // synchronizers' extra cycle); ack seen (req falls on the next falling edge); req low
-  // (ack falls within 5 system edges); ack low (seen in TCK within 3 rising edges);
-  // idle. Only in idle is the channel surely free.
-  enum { kHsIdle, kHsLaunched, kHsServed, kHsAckSeen, kHsReqLow, kHsAckLow };
+  // The request channel's two-phase (toggle) handshake, as far as the harness can bound
+  // it from the pins: launched (req changes); served (ack changes on the access edge;
+  // seen in TCK within 3 rising edges, one for the synchronizers' extra cycle); idle, the
+  // channel free again. There is no return phase. A held JTAG event is not timed while
+  // the handshake is under way.
+  enum { kHsIdle, kHsLaunched, kHsServed };
   int hs_phase_ = kHsIdle, hs_count_ = 0;
   void hs_service() {
     hs_phase_ = kHsServed;

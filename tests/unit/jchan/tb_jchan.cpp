@@ -2,7 +2,9 @@
 // TAP's Update-DR outputs, record and access window, and a register file model, on
 // asynchronous clocks, checked against "Crossings", "JTAG request channel", "Debug chain
 // frame", "Clocks and resets" and "Bad input" of the imp-watch debug bridge
-// specification. TRST_n is applied as it reaches the channel's inputs.
+// specification, with the two-phase (toggle) rules of "JTAG request channel". TRST_n is
+// applied as it reaches the channel's inputs. +directed runs a directed case of the event
+// bits instead of the random bench.
 #include <cinttypes>
 #include <map>
 #include <memory>
@@ -115,6 +117,16 @@ class Bench {
   bool tck_in_reset() const { return !top_->rst_ni || tck_rises_since_release_ < 2; }
   bool tck_shadow() const { return !top_->rst_ni || tck_rises_since_release_ < 3; }
   bool sys_shadow() const { return !top_->rst_ni || sys_edges_since_release_ < 3; }
+  // The TCK half's ack synchronizer output, when every sample it can hold agrees: 1 or 0,
+  // or -1 while it may be changing. ack_hist_ bit 0 is the sample of the last rising
+  // edge n. Two flops give ack as sampled at n-1 after edge n (READY, the next falling
+  // edge) and at n-2 before it (the record flops on edge n); the synchronizers' extra
+  // cycle one edge more. One more sample is kept as a margin.
+  int ack_sync_known(bool before_rise) const {
+    const uint64_t mask = before_rise ? 0x1C : 0xE;
+    const uint64_t window = ack_hist_ & mask;
+    return window == mask ? 1 : window == 0 ? 0 : -1;
+  }
 
   uint64_t new_target() {
     uint64_t value;
@@ -220,6 +232,8 @@ class Bench {
   uint64_t trst_release_ps_ = kNever;
   bool trst_low_ = false;
   bool update_fall_pending_ = false;  // in Update-DR, its falling edge still to come
+  // The record flops were known free (loading) on the rising edge that entered Update-DR.
+  bool record_loaded_at_update_ = false;
 
   // Figures.
   uint64_t landing_worst_ = 0;
@@ -233,6 +247,9 @@ class Bench {
   uint64_t n_drops_ = 0, n_later_drops_ = 0, n_ready1_scans_ = 0, n_ready1_dropped_ = 0;
   uint64_t n_held_by_window_ = 0, n_events_on_access_ = 0, n_event_only_checked_ = 0;
   uint64_t n_record_reload_ack_ = 0, n_ready_reset_checked_ = 0;
+  uint64_t n_record_frozen_checked_ = 0, n_record_loaded_checked_ = 0;
+  uint64_t n_event_bits_frozen_checked_ = 0, n_event_bits_free_checked_ = 0;
+  uint64_t n_services_ = 0, n_ack_checked_ = 0, n_rogue_stale_record_ = 0;
 };
 
 // TRST_n as it reaches the channel's inputs: asynchronously, the TAP is in
@@ -394,23 +411,30 @@ void Bench::tck_rise() {
   const bool req_at_edge = top_->jc_req_o;
   const uint64_t record_at_edge = top_->tr_record_i;
   const uint64_t pay_before = top_->jc_payload_o;
+  // Busy = req != ack_sync, as the record flops sample it on this edge.
+  const int ack_sync = tck_in_reset() ? -1 : ack_sync_known(true);
+  const bool def_busy = ack_sync >= 0 && req_at_edge != (ack_sync != 0);
+  const bool def_free = ack_sync >= 0 && req_at_edge == (ack_sync != 0);
   top_->tck_i = 1;
   settle();
   const uint64_t pay_after = top_->jc_payload_o;
 
-  // The record bits are rising-edge flops loaded from the TAP's record while req is low
-  // and frozen while it is high; the event bits are falling-edge flops.
-  if (req_at_edge) {
+  // The record bits are rising-edge flops loaded from the TAP's record while the channel
+  // is free and frozen while it is busy; the event bits are falling-edge flops.
+  if (def_busy) {
+    ++n_record_frozen_checked_;
     IW_CHECK(chk_, (pay_after & kRecMask) == (pay_before & kRecMask),
-             "payload record changed on a rising TCK edge with req high: %010" PRIx64
-             " -> %010" PRIx64,
-             pay_before & kRecMask, pay_after & kRecMask);
-  } else {
+             "payload record changed on a rising TCK edge with the channel busy (req %d, ack "
+             "seen %d): %010" PRIx64 " -> %010" PRIx64,
+             req_at_edge, ack_sync, pay_before & kRecMask, pay_after & kRecMask);
+  } else if (def_free) {
+    ++n_record_loaded_checked_;
     IW_CHECK(chk_, (pay_after & kRecMask) == record_at_edge,
              "payload record %010" PRIx64 " not loaded from the TAP's record %010" PRIx64
-             " on a rising TCK edge with req low",
+             " on a rising TCK edge with the channel free",
              pay_after & kRecMask, record_at_edge);
-    if ((ack_hist_ & 1) && (pay_after & kRecMask) != (pay_before & kRecMask))
+    // A reload after a served request (never read: the system side waits for req).
+    if (have_payload_ && (pay_after & kRecMask) != (pay_before & kRecMask))
       ++n_record_reload_ack_;
   }
   IW_CHECK(chk_, (pay_after >> kPayAccessBit) == (pay_before >> kPayAccessBit),
@@ -423,6 +447,7 @@ void Bench::tck_rise() {
   top_->tr_len_err_i = 0;
   if (state_ == kUpdateDr) {
     update_fall_pending_ = true;
+    record_loaded_at_update_ = def_free;
     // The TAP's record does not change on the edge entering Update-DR.
     IW_CHECK(chk_, record_ == record_model_before && record_ == record_at_edge,
              "testbench: the TAP model changed its record entering Update-DR");
@@ -445,16 +470,16 @@ void Bench::tck_rise() {
   top_->tr_record_i = record_;
   settle();
 
-  // READY as it stands: 0 while the TCK half is held in reset, else !req | ack_sync.
+  // READY as it stands: 0 while the TCK half is held in reset, else req == ack_sync.
   const bool req = top_->jc_req_o;
   const bool ready = top_->jc_ready_o;
   if (tck_in_reset()) {
     ++n_ready_reset_checked_;
     IW_CHECK(chk_, !ready, "jc_ready_o=1 while the channel's TCK half is held in reset");
-  } else {
-    if (!req) IW_CHECK(chk_, ready, "jc_ready_o=0 with jc_req_o=0");
-    else if ((ack_hist_ & 0xF) == 0xF) IW_CHECK(chk_, ready, "jc_ready_o=0 with ack seen");
-    else if ((ack_hist_ & 0xF) == 0) IW_CHECK(chk_, !ready, "jc_ready_o=1 with no ack seen");
+  } else if (ack_sync_known(false) >= 0) {
+    const bool seen = ack_sync_known(false) != 0;
+    IW_CHECK(chk_, ready == (req == seen), "jc_ready_o=%d with req %d and ack %d seen", ready,
+             req, seen);
   }
 }
 
@@ -464,55 +489,82 @@ void Bench::tck_fall() {
   const bool shadow = tck_shadow();
   const bool in_reset = tck_in_reset();
   const bool req_before = top_->jc_req_o;
-  const bool ready_before = top_->jc_ready_o;
   const bool launch = top_->tr_launch_i;
   const bool ovr_in = top_->tr_overrun_i;
   const bool len_in = top_->tr_len_err_i;
   const bool window = top_->tr_window_i;
   const uint64_t record = top_->tr_record_i;
   const uint64_t pay_before = top_->jc_payload_o;
-  // Channel in flight = req | ack_sync; ack_sync is known once four TCK samples agree.
-  const bool def_free = !req_before && (ack_hist_ & 0xF) == 0 && !shadow;
-  const bool def_busy = req_before || (ack_hist_ & 0xF) == 0xF;
+  // Busy = req != ack_sync, with ack_sync as it stands after the last rising edge.
+  const int ack_sync = in_reset ? -1 : ack_sync_known(false);
+  const bool def_free = !shadow && ack_sync >= 0 && req_before == (ack_sync != 0);
+  const bool def_busy = ack_sync >= 0 && req_before != (ack_sync != 0);
   const bool is_update = state_ == kUpdateDr;
   update_fall_pending_ = false;
+  // Whether this edge has an event to decode at all: none pending, none raised.
+  const bool no_event = pend_len_.empty() && pend_ovr_.empty() && !len_in && !ovr_in;
 
   top_->tck_i = 0;
   settle();
   const bool req_after = top_->jc_req_o;
   const uint64_t pay = top_->jc_payload_o;
-  const bool rose = !req_before && req_after;
+  // A request is one change of req. In reset req holds its reset value; before the
+  // first release the flop may take it only on this edge (no reset edge came before).
+  const bool rose = !in_reset && req_before != req_after;
 
   if (in_reset) {
-    IW_CHECK(chk_, !req_after, "jc_req_o=1 while the channel's TCK half is held in reset");
+    if (released_once_)
+      IW_CHECK(chk_, req_before == req_after,
+               "jc_req_o changed while the channel's TCK half is held in reset");
     IW_CHECK(chk_, !top_->jc_ready_o,
              "jc_ready_o=1 while the channel's TCK half is held in reset");
   }
-  if (!shadow) {
-    if (req_before && !req_after)
-      IW_CHECK(chk_, ready_before, "jc_req_o fell before the ack was seen");
-    if (req_before && ready_before)
-      IW_CHECK(chk_, !req_after, "jc_req_o held after the ack was seen");
-  }
-  // Record bits are rising-edge flops; the event bits are written only with req rising.
+  if (rose) IW_CHECK(chk_, !def_busy, "jc_req_o changed while the channel was busy (ack not seen)");
+  // Record bits are rising-edge flops.
   IW_CHECK(chk_, (pay & kRecMask) == (pay_before & kRecMask),
            "payload record changed on a falling TCK edge");
-  if (!shadow && !rose)
-    IW_CHECK(chk_, (pay >> kPayAccessBit) == (pay_before >> kPayAccessBit),
-             "ACCESS/LEN/OVERRUN bits changed on a falling edge that did not raise req");
 
   const bool p_access = (pay >> kPayAccessBit) & 1;
   const bool p_len = (pay >> kPayLenBit) & 1;
   const bool p_ovr = (pay >> kPayOverrunBit) & 1;
 
+  // The event bits are loaded on every falling edge while the channel is free, from that
+  // edge's decodes, and frozen while it is busy: ACCESS is 1 exactly when this edge
+  // launches an access, and with no event pending or raised LEN and OVERRUN are 0.
+  if (def_busy) {
+    ++n_event_bits_frozen_checked_;
+    IW_CHECK(chk_, (pay >> kPayAccessBit) == (pay_before >> kPayAccessBit),
+             "ACCESS/LEN/OVERRUN bits changed on a falling edge with the channel busy: %d%d%d -> "
+             "%d%d%d",
+             (int)((pay_before >> kPayOverrunBit) & 1), (int)((pay_before >> kPayLenBit) & 1),
+             (int)((pay_before >> kPayAccessBit) & 1), p_ovr, p_len, p_access);
+  } else if (def_free) {
+    ++n_event_bits_free_checked_;
+    IW_CHECK(chk_, p_access == (launch && rose),
+             "payload ACCESS=%d after a falling edge with the channel free (launch %d, req "
+             "changed %d): not this edge's decode",
+             p_access, launch, rose);
+    if (no_event)
+      IW_CHECK(chk_, !p_len && !p_ovr,
+               "payload LEN=%d OVERRUN=%d after a free falling edge with no event", p_len, p_ovr);
+  }
+
   if (launch) {
     if (rose) {
       IW_CHECK(chk_, p_access, "launch on a free channel sent without ACCESS");
       // A launch carries the record shifted in by its own scan.
-      IW_CHECK(chk_, (pay & kRecMask) == record && record == target_,
-               "payload record %010" PRIx64 " differs from the launched record %010" PRIx64
-               " (scan shifted %010" PRIx64 ")",
-               pay & kRecMask, record, target_);
+      // A launch carries the record shifted in by its own scan when it captured READY=1:
+      // the channel stayed free and loaded the record up to the edge entering Update-DR.
+      // A rogue launch (READY=0 captured, which the TAP never gives) can find the channel
+      // free at the falling edge after the record flops were still frozen on that rising
+      // edge; the specification promises nothing for its record.
+      if (captured_ready_ || record_loaded_at_update_)
+        IW_CHECK(chk_, (pay & kRecMask) == record && record == target_,
+                 "payload record %010" PRIx64 " differs from the launched record %010" PRIx64
+                 " (scan shifted %010" PRIx64 ", captured READY %d, rogue %d, short %d)",
+                 pay & kRecMask, record, target_, captured_ready_, rogue_, short_scan_);
+      else if ((pay & kRecMask) != record)
+        ++n_rogue_stale_record_;
     } else {
       if (!shadow) IW_CHECK(chk_, !def_free, "launch on a free channel was not sent");
       if (def_busy) ++n_launch_in_flight_;
@@ -644,11 +696,13 @@ void Bench::sys_rise() {
   if (len) ++n_len_pulses_;
   if (ovr) ++n_ovr_pulses_;
 
-  // The whole payload is static while req is high: the record is frozen and the event
-  // bits were written with req.
-  if (top_->jc_req_o && have_payload_)
+  // The whole payload is static from the change of req until the system side has served
+  // it: the TCK half is busy until it sees the ack, so the record and the event bits are
+  // frozen.
+  if (cur_valid_ && !cur_.done() && have_payload_)
     IW_CHECK(chk_, (uint64_t)top_->jc_payload_o == last_payload_,
-             "payload not static while req is high: %011" PRIx64 ", launched %011" PRIx64,
+             "payload not static while a request is outstanding: %011" PRIx64
+             ", launched %011" PRIx64,
              (uint64_t)top_->jc_payload_o, last_payload_);
 
   // Before the first release, the system half's reset comes from the synchronizer's
@@ -677,7 +731,7 @@ void Bench::sys_rise() {
                  cur_.record);
         ++exec_count_[cur_.record];
         // The TAP's shift register may already hold the next scan's bits: a payload
-        // that is not held while req is high would show them, mixed with this one's.
+        // that is not held while the channel is busy would show them, mixed with this one's.
         if (((uint64_t)top_->tr_record_i & kRecMask) != cur_.record) ++n_record_moving_;
         const uint64_t landing = sys_edges_ - cur_.launch_sys_edge;
         if (cur_.launch_sys_edge >= sys_release_edge_ + 2) {
@@ -707,19 +761,27 @@ void Bench::sys_rise() {
 
   if (!top_->sys_rst_no) {
     IW_CHECK(chk_, !top_->js_acc_valid_o && !top_->js_len_err_o && !top_->js_overrun_o &&
-                       !top_->jc_ack_o,
+                       (initial_reset || (bool)top_->jc_ack_o == ack_before),
              "system half active in reset");
     return;
   }
+  // One service per change of req: ack changes on the service edge only, to req's level
+  // (req cannot change again before the TCK half has seen this ack).
   const bool ack = top_->jc_ack_o;
-  if (completed_here) IW_CHECK(chk_, ack, "ack not raised on the access edge");
-  if (!ack_before && ack) IW_CHECK(chk_, completed_here, "ack raised without an access edge");
+  if (completed_here) {
+    ++n_services_;
+    IW_CHECK(chk_, ack != ack_before, "ack did not change on the service edge");
+    IW_CHECK(chk_, ack == (bool)top_->jc_req_o, "ack %d differs from req %d after the service",
+             ack, top_->jc_req_o);
+  }
+  if (ack != ack_before) {
+    ++n_ack_checked_;
+    IW_CHECK(chk_, completed_here, "ack changed without a service edge (a second service of "
+             "one change of req, or a request served with nothing to show)");
+  }
   IW_CHECK(chk_, (uint64_t)top_->js_rsp_o == rsp_model_,
            "js_rsp=%010" PRIx64 ", expected %010" PRIx64 " (written only on access edges)",
            (uint64_t)top_->js_rsp_o, rsp_model_);
-  if ((req_hist_ & 0xF) == 0) IW_CHECK(chk_, !ack, "ack held with req low");
-  if ((req_hist_ & 0xF) == 0xF && ack_before)
-    IW_CHECK(chk_, ack, "ack dropped with req high");
   // Every request reaches the system side within the budget, TCK running or not.
   if (cur_valid_ && !cur_.done() && !deadline_reported_) {
     const uint64_t from = std::max(cur_.launch_sys_edge, sys_release_edge_ + 2);
@@ -735,7 +797,9 @@ void Bench::sys_rise() {
   ++n_window_checks_;
   if ((win_hist_ & 0xF) == 0xF) IW_CHECK(chk_, active, "js_active_o=0 inside the TAP window");
   if (top_->js_acc_valid_o) IW_CHECK(chk_, active, "js_active_o=0 with an access pending");
-  if ((win_hist_ & 0xF) == 0 && ((req_hist_ & 0xF) == 0 || ack))
+  // No request pending: req steady over the synchronizer's samples and equal to ack.
+  const bool req_steady = (req_hist_ & 0xF) == 0 || (req_hist_ & 0xF) == 0xF;
+  if ((win_hist_ & 0xF) == 0 && req_steady && (req_hist_ & 1) == ack)
     IW_CHECK(chk_, !active, "js_active_o=1 with no window and no pending request");
 }
 
@@ -781,8 +845,9 @@ void Bench::tick() {
     settle();
     rsp_model_ = 0;
     ++n_resets_;
-    IW_CHECK(chk_, !top_->jc_req_o && !top_->jc_ack_o && !top_->js_acc_valid_o,
-             "reset did not clear both channel halves");
+    IW_CHECK(chk_, top_->jc_req_o == top_->jc_ack_o && !top_->js_acc_valid_o,
+             "reset did not leave both channel halves free (req %d, ack %d)", top_->jc_req_o,
+             top_->jc_ack_o);
     IW_CHECK(chk_, !top_->jc_ready_o, "jc_ready_o=1 with rst_ni low");
     reset_release_ps_ = now + rng_.range(3000, 600000);
     next_reset_ps_ = reset_every_ps_ ? reset_release_ps_ +
@@ -890,10 +955,16 @@ int Bench::finish() {
               " falls holding events with the channel free, %" PRIu64
               " event-only requests checked outside it, %" PRIu64
               " accesses carrying events; %" PRIu64
-              " record reloads with the system's ack still high; %" PRIu64
+              " record reloads on the free channel after a request; %" PRIu64
               " READY checks in reset\n",
               n_drops_, n_later_drops_, n_held_by_window_, n_event_only_checked_,
               n_events_on_access_, n_record_reload_ack_, n_ready_reset_checked_);
+  std::printf("INFO jchan: toggle rules: record loaded on %" PRIu64 " free and frozen on %" PRIu64
+              " busy rising edges; event bits checked on %" PRIu64 " free and %" PRIu64
+              " busy falling edges; %" PRIu64 " services, %" PRIu64 " ack changes; %" PRIu64
+              " rogue launches taken over a record not reloaded\n",
+              n_record_loaded_checked_, n_record_frozen_checked_, n_event_bits_free_checked_,
+              n_event_bits_frozen_checked_, n_services_, n_ack_checked_, n_rogue_stale_record_);
   std::printf("INFO jchan: %" PRIu64 " READY=1 scans, %" PRIu64 " of them dropped; %" PRIu64
               " accesses finished, at most %" PRIu64 " scans for one; %" PRIu64
               " checked executed exactly once%s\n",
@@ -913,9 +984,17 @@ int Bench::finish() {
   IW_CHECK(chk_, landing_worst_ > 0, "no landing measured");
   IW_CHECK(chk_, n_ready1_scans_ > 0, "no READY=1 scan checked");
   IW_CHECK(chk_, n_ready1_dropped_ == 0, "%" PRIu64 " READY=1 scans dropped", n_ready1_dropped_);
+  IW_CHECK(chk_, n_record_loaded_checked_ > 0 && n_record_frozen_checked_ > 0,
+           "record rule not checked on both a free and a busy rising edge");
+  IW_CHECK(chk_, n_event_bits_free_checked_ > 0 && n_event_bits_frozen_checked_ > 0,
+           "event-bit rule not checked on both a free and a busy falling edge");
+  IW_CHECK(chk_, n_services_ > 0 && n_ack_checked_ == n_services_,
+           "%" PRIu64 " services, %" PRIu64 " ack changes", n_services_, n_ack_checked_);
   if (track_once_) IW_CHECK(chk_, n_once_checked > 0, "no access checked for exactly once");
   if (p_len_ > 0) IW_CHECK(chk_, n_len_pulses_ > 0, "no LEN event reached the system side");
-  if (p_rogue_ > 0 || p_short_ > 0)
+  // With the two-phase channel a request at the system clock 3 times TCK is over before
+  // the shortest scan after it reaches Update-DR, so those runs set +expect_in_flight=0.
+  if ((p_rogue_ > 0 || p_short_ > 0) && args_.num("expect_in_flight", 1) != 0)
     IW_CHECK(chk_, n_launch_in_flight_ > 0, "no launch found the channel in flight");
   if (p_tck_stop_ > 0)
     IW_CHECK(chk_, n_done_tck_stopped_ > 0, "no request completed with TCK stopped");
@@ -942,9 +1021,233 @@ int Bench::finish() {
   return chk_.finish();
 }
 
+// Directed case for the event bits (+directed): a 38-bit access is launched, executed
+// and acked; the next falling edge with the channel free and no launch must leave ACCESS
+// (payload bit 38) at 0, that edge's decode, with LEN and OVERRUN 0. Then a 37-bit scan:
+// its Update-DR falling edge, with the channel free, sends an event-only request with
+// ACCESS = 0 and LEN = 1, which the system side shows as a length event and no access;
+// after it, a free falling edge with nothing to send leaves all three bits 0.
+class Directed {
+ public:
+  Directed(int argc, char** argv)
+      : args_(argc, argv), rng_(args_.num("seed", 1)), chk_("jchan_directed"), sched_(rng_) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
+    context_->errorLimit(50);
+    top_ = std::make_unique<Vtb_jchan>(context_.get(), "top");
+    sys_period_ = args_.num("sys_period", 2000);
+    tck_period_ = args_.num("tck_period", 20000);
+  }
+  int run();
+
+ private:
+  struct Pulse {
+    uint64_t edge;
+    bool acc, write, len, ovr;
+    uint32_t addr, wdata;
+  };
+  void settle() {
+    top_->eval();
+    top_->dr_rdata_i = 0x5EED0000u | (top_->js_acc_addr_o & 31);
+    top_->eval();
+  }
+  // Runs the clocks until the next TCK edge of this kind has been applied.
+  void to_tck(bool rising) {
+    iw::Scheduler::Edge edge;
+    while (sched_.next(edge)) {
+      chk_.set_time(sched_.now());
+      if (edge.clock == clk_) {
+        if (edge.rising) {
+          ++sys_edges_;
+          // Before the first release the units' flops hold their random initial state
+          // until a clock edge resets them: nothing is sampled there.
+          if (released_ && top_->sys_rst_no &&
+              (top_->js_acc_valid_o || top_->js_len_err_o || top_->js_overrun_o))
+            pulses_.push_back({sys_edges_, (bool)top_->js_acc_valid_o, (bool)top_->js_acc_write_o,
+                               (bool)top_->js_len_err_o, (bool)top_->js_overrun_o,
+                               (uint32_t)top_->js_acc_addr_o, (uint32_t)top_->js_acc_wdata_o});
+        }
+        top_->clk_i = edge.rising;
+        settle();
+      } else if (edge.clock == tck_) {
+        top_->tck_i = edge.rising;
+        settle();
+        if (edge.rising == rising) return;
+      }
+    }
+  }
+  void tck_cycles(int n) {
+    for (int i = 0; i < n; ++i) {
+      to_tck(true);
+      to_tck(false);
+    }
+  }
+  uint64_t payload() const { return top_->jc_payload_o; }
+  int bit(int n) const { return (int)((payload() >> n) & 1); }
+  // One scan's Update-DR falling edge: the decode raised just after the rising edge that
+  // enters Update-DR, the window open until the rising edge that leaves it.
+  void update_fall(bool launch, bool len_err) {
+    top_->tr_launch_i = launch;
+    top_->tr_len_err_i = len_err;
+    settle();
+    to_tck(false);
+  }
+  void leave_update() {
+    to_tck(true);
+    top_->tr_launch_i = 0;
+    top_->tr_len_err_i = 0;
+    top_->tr_window_i = 0;
+    settle();
+  }
+  // TCK cycles until the system side has shown `want` pulses in all and the TCK half
+  // reads READY=1 after a rising edge; false after max_cycles.
+  bool until_served(size_t want, int max_cycles) {
+    for (int i = 0; i < max_cycles; ++i) {
+      to_tck(false);
+      to_tck(true);
+      if (pulses_.size() >= want && top_->jc_ready_o) return true;
+    }
+    return false;
+  }
+  // A falling edge with the channel free, no launch, no event and the window closed: the
+  // event bits take that edge's decodes, all 0, and req stays.
+  void quiet_fall(const char* after) {
+    IW_CHECK(chk_, top_->jc_ready_o, "%s: channel not free before the quiet falling edge", after);
+    const bool req_before = top_->jc_req_o;
+    to_tck(false);
+    ++quiet_falls_;
+    IW_CHECK(chk_, bit(kPayAccessBit) == 0,
+             "%s: payload ACCESS=1 after a falling edge with the channel free and no launch "
+             "(payload %011" PRIx64 "): the bit holds an earlier edge's decode",
+             after, payload());
+    IW_CHECK(chk_, bit(kPayLenBit) == 0 && bit(kPayOverrunBit) == 0,
+             "%s: payload LEN=%d OVERRUN=%d after a free falling edge with no event", after,
+             bit(kPayLenBit), bit(kPayOverrunBit));
+    IW_CHECK(chk_, top_->jc_req_o == req_before, "%s: req changed with nothing to send", after);
+  }
+
+  iw::Args args_;
+  iw::Rng rng_;
+  iw::Checker chk_;
+  iw::Scheduler sched_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_jchan> top_;
+  int clk_ = -1, tck_ = -1;
+  uint64_t sys_period_, tck_period_;
+  uint64_t sys_edges_ = 0;
+  std::vector<Pulse> pulses_;
+  int quiet_falls_ = 0;
+  bool released_ = false;
+};
+
+int Directed::run() {
+  clk_ = sched_.add_clock(sys_period_, rng_.range(1, sys_period_ - 1));
+  tck_ = sched_.add_clock(tck_period_, rng_.range(1, tck_period_ - 1));
+  // Enough TCK cycles for one handshake: 4 system edges and the ack synchronizer.
+  const int handshake_tck = (int)(6 * sys_period_ / tck_period_) + 8;
+  top_->clk_i = 0;
+  top_->tck_i = 0;
+  top_->rst_ni = 1;
+  top_->tr_record_i = 0;
+  top_->tr_launch_i = 0;
+  top_->tr_overrun_i = 0;
+  top_->tr_len_err_i = 0;
+  top_->tr_window_i = 0;
+  settle();
+  top_->rst_ni = 0;
+  settle();
+  tck_cycles(handshake_tck);
+  top_->rst_ni = 1;
+  released_ = true;
+  settle();
+  tck_cycles(handshake_tck);
+  IW_CHECK(chk_, top_->sys_rst_no && top_->jc_ready_o, "channel not out of reset and free");
+  const size_t pulses_at_start = pulses_.size();
+  IW_CHECK(chk_, pulses_at_start == 0, "system side pulses before any request");
+
+  // 1. A 38-bit write scan that captured READY=1: window open from Capture-DR, the record
+  // shifted in, launched at its Update-DR falling edge.
+  const uint64_t rec = (uint64_t{1} << kRecWriteBit) | (uint64_t{0x09} << kRecAddrLsb) |
+                       (rng_.bits(32) | 1u);
+  to_tck(true);
+  top_->tr_window_i = 1;
+  settle();
+  to_tck(true);
+  top_->tr_record_i = rec;
+  settle();
+  to_tck(true);  // the edge that enters Update-DR: the record is loaded here
+  IW_CHECK(chk_, (payload() & kRecMask) == rec,
+           "record %010" PRIx64 " not loaded (payload %011" PRIx64 ")", rec, payload());
+  const bool req0 = top_->jc_req_o;
+  update_fall(true, false);
+  IW_CHECK(chk_, top_->jc_req_o != req0, "the launch did not change req");
+  IW_CHECK(chk_, bit(kPayAccessBit) == 1 && bit(kPayLenBit) == 0 && bit(kPayOverrunBit) == 0,
+           "launched payload %011" PRIx64 ": expected ACCESS=1, LEN=0, OVERRUN=0", payload());
+  IW_CHECK(chk_, !top_->jc_ready_o, "READY=1 right after a launch");
+  leave_update();
+  const bool served_a = until_served(1, handshake_tck);
+  IW_CHECK(chk_, served_a, "the access was not served and acked within %d TCK cycles",
+           handshake_tck);
+  if (served_a) {
+    const Pulse& p = pulses_[0];
+    IW_CHECK(chk_, pulses_.size() == 1 && p.acc && p.write && !p.len && !p.ovr && p.addr == 0x09 &&
+                       p.wdata == (uint32_t)rec,
+             "system side showed acc=%d w=%d len=%d ovr=%d a=%02x d=%08x for record %010" PRIx64,
+             p.acc, p.write, p.len, p.ovr, p.addr, p.wdata, rec);
+    IW_CHECK(chk_, top_->jc_ack_o == top_->jc_req_o, "ack %d not equal to req %d after the service",
+             top_->jc_ack_o, top_->jc_req_o);
+  }
+  // 2. The falling edge after the ack is seen: free, no launch.
+  quiet_fall("after the access");
+  quiet_fall("one TCK later");
+
+  // 3. A 37-bit debug-chain scan: a length event at its Update-DR, with the channel free.
+  to_tck(true);
+  top_->tr_window_i = 1;
+  settle();
+  to_tck(true);
+  top_->tr_record_i = rec >> 1;
+  settle();
+  to_tck(true);
+  const bool req1 = top_->jc_req_o;
+  update_fall(false, true);
+  IW_CHECK(chk_, top_->jc_req_o != req1,
+           "no event-only request at the Update-DR falling edge of a 37-bit scan on a free "
+           "channel");
+  IW_CHECK(chk_, bit(kPayAccessBit) == 0 && bit(kPayLenBit) == 1 && bit(kPayOverrunBit) == 0,
+           "event-only request of a 37-bit scan: payload %011" PRIx64
+           " has ACCESS=%d LEN=%d OVERRUN=%d, expected 0, 1, 0",
+           payload(), bit(kPayAccessBit), bit(kPayLenBit), bit(kPayOverrunBit));
+  leave_update();
+  const bool served_b = until_served(2, handshake_tck);
+  IW_CHECK(chk_, served_b, "the length event was not served and acked within %d TCK cycles",
+           handshake_tck);
+  if (served_b) {
+    const Pulse& p = pulses_[1];
+    IW_CHECK(chk_, pulses_.size() == 2 && !p.acc && p.len && !p.ovr,
+             "event-only request shown as acc=%d len=%d ovr=%d", p.acc, p.len, p.ovr);
+    IW_CHECK(chk_, top_->jc_ack_o == top_->jc_req_o, "ack %d not equal to req %d after the service",
+             top_->jc_ack_o, top_->jc_req_o);
+  }
+  quiet_fall("after the event-only request");
+  tck_cycles(handshake_tck);
+  IW_CHECK(chk_, pulses_.size() == 2, "%zu system side pulses for two requests", pulses_.size());
+  std::printf("INFO jchan_directed: system clock %" PRIu64 " ps, TCK %" PRIu64
+              " ps, %d quiet falling edges checked, %zu system side pulses\n",
+              sys_period_, tck_period_, quiet_falls_, pulses_.size());
+  top_->final();
+  IW_CHECK(chk_, context_->errorCount() == 0, "%d assertion failures in the bound checkers",
+           context_->errorCount());
+  return chk_.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
+  if (iw::Args(argc, argv).has("directed")) {
+    Directed directed(argc, argv);
+    return directed.run();
+  }
   Bench bench(argc, argv);
   return bench.run();
 }
