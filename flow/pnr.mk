@@ -13,7 +13,8 @@ PNR_SUMMARY := 'recovery/removal checks: on' 'clocks: ' 'check_setup findings: 0
 
 # PNR_template: target, flow config, design name, clocks with periods in ps (NAME PERIOD
 # ...), gate-level benches (files), other Verilog models for the benches (macros), build
-# folder. Targets: TARGET (all), TARGET-flow, TARGET-check, TARGET-gate.
+# folder, TAP check (yes for a block with imp-watch's TAP controller, else empty).
+# Targets: TARGET (all), TARGET-flow, TARGET-check, TARGET-gate.
 define PNR_template
 $(1)_WORK    = $$(abspath $(7))/orfs
 $(1)_RESULTS = $$($(1)_WORK)/results/asap7/$(3)/base
@@ -48,8 +49,19 @@ $(1)-check: $(1)-flow
 	done
 	@! grep -q 'slack -' $(7)/pnr_summary.rpt || { echo "pnr: negative slack"; exit 1; }
 
-# Each bench on the synthesized netlist and on the routed one.
+# Each bench on the synthesized netlist and on the routed one. With a TAP, first the proof
+# on each netlist that TMS high reaches Test-Logic-Reset from every state of its flops
+# (flow/tap_reset_check), with the cells' functions from the flow's own Liberty files.
 $(1)-gate: $(1)-flow
+	@if [ "$(8)" = yes ]; then \
+	  libs=$$$$($$($(1)_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	  [ -n "$$$$libs" ] || { echo "pnr: the flow lists no LIB_FILES"; exit 1; }; \
+	  for netlist in 1_2_yosys 6_final; do \
+	    flow/tap_reset_check $$($(1)_RESULTS)/$$$$netlist.v $(3) rtl/imp_watch_defs.vh \
+	      $(7)/tap_reset $$$$libs -- $$(PNR_CELLS)/empty.v || \
+	      { echo "pnr: TAP reset check failed on $$$$netlist"; exit 1; }; \
+	  done; \
+	fi
 	@for netlist in 1_2_yosys 6_final; do \
 	  test -f $$($(1)_RESULTS)/$$$$netlist.v || { echo "pnr: no netlist $$$$netlist.v"; exit 1; }; \
 	  for bench in $(5); do \
@@ -69,5 +81,5 @@ endef
 
 # imp_watch: the reset check from X and the worked example over the JTAG and SPI pins.
 $(eval $(call PNR_template,pnr,flow/config.mk,imp_watch,clk_i 2000 tck_i 20000 spi_sclk_i 40000,\
-  tests/gate/tb_gate_reset.v tests/gate/tb_gate_worked_example.v,,$(BUILD)/pnr))
+  tests/gate/tb_gate_reset.v tests/gate/tb_gate_worked_example.v,,$(BUILD)/pnr,yes))
 # ---- end of pnr --------------------------------------------------------------------------

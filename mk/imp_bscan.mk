@@ -41,7 +41,9 @@ lint-imp_bscan:
 	done; exit $$status
 
 # Yosys read_slang, flatten, check: no latch, loop, undriven or multiply driven net, for
-# both tops in the default configuration. The second lint configuration is not
+# both tops in the default configuration; then synthesis recodes no state machine, and
+# imp_bscan's TAP reaches Test-Logic-Reset with TMS high from every state (scripts/elab.tcl,
+# scripts/check-elab). The second lint configuration is not
 # elaborated here: its vector values need a quote that the elab rule's argument list
 # cannot carry.
 elab: elab-imp_bscan elab-imp_bscan_chain
@@ -52,9 +54,9 @@ $(eval $(call ELAB_template,elab-imp_bscan_chain,imp_bscan_chain,rtl/imp_bscan.f
 # configuration, TCK only.
 $(eval $(call STA_template,sta-imp_bscan,imp_bscan,rtl/imp_bscan.f,,constraints/imp_bscan.sdc,tck_i,$(BUILD)/sta-imp_bscan,))
 
-# Place and route in the stock flow (flow/imp_bscan/config.mk) and its checks; in Icarus on
-# the synthesized and routed netlists, the reset check from X (power-on reset ANDed with
-# TRST_n) and the top-level EXTEST sequence over the JTAG pins.
+# Place and route in the stock flow (flow/imp_bscan/config.mk) and its checks; on the
+# synthesized and routed netlists the TAP reset proof, and in Icarus the reset check from X
+# (power-on reset ANDed with TRST_n) and the top-level EXTEST sequence over the JTAG pins.
 IB_GATE_BENCHES := tests/gate/tb_gate_imp_bscan_reset.v tests/gate/tb_gate_imp_bscan_extest.v
 $(eval $(call PNR_template,pnr-imp_bscan,flow/imp_bscan/config.mk,imp_bscan,tck_i 20000,\
-  $(IB_GATE_BENCHES),,$(BUILD)/pnr-imp_bscan))
+  $(IB_GATE_BENCHES),,$(BUILD)/pnr-imp_bscan,yes))

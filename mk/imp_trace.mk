@@ -34,7 +34,8 @@ lint-imp_trace:
 	done; exit $$status
 
 # Yosys read_slang, flatten, and fail on a latch, a combinational loop, an undriven or a
-# multiply driven net, in each configuration (scripts/elab.tcl, scripts/check-elab).
+# multiply driven net, or a state machine that synthesis recodes, in each configuration
+# (scripts/elab.tcl, scripts/check-elab).
 elab: elab-imp_trace
 $(eval $(call ELAB_template,elab-imp_trace,imp_trace,rtl/imp_trace.f,$(IT_CONFIGS)))
 
