@@ -8,12 +8,14 @@ PNR_CORES   ?= 2
 PNR_CELLS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 PNR_SUMMARY := 'recovery/removal checks: on' 'clocks: ' 'check_setup findings: 0' \
                'outputs without a timed path: 0' 'outputs tied to a constant: ' \
+               'tied outputs not expected: 0' 'expected tied outputs not tied: 0' \
                'nets routed: ' 'unrouted nets: 0' 'router DRC violations: 0' \
                'setup WC: ' 'hold WC: ' 'setup BC: ' 'hold BC: ' 'result: PASS'
 
 # PNR_template: target, flow config, design name, clocks with periods in ps (NAME PERIOD
 # ...), gate-level benches (files), other Verilog models for the benches (macros), build
-# folder, TAP check (yes for a block with imp-watch's TAP controller, else empty).
+# folder, TAP check (yes for a block with imp-watch's TAP controller, else empty), the
+# outputs expected to be tied to a constant (names; empty for none).
 # Targets: TARGET (all), TARGET-flow, TARGET-check, TARGET-gate.
 define PNR_template
 $(1)_WORK    = $$(abspath $(7))/orfs
@@ -38,7 +40,7 @@ $(1)-flow:
 
 $(1)-check: $(1)-flow
 	@rm -f $(7)/pnr_summary.rpt
-	@PNR_REPORT_DIR=$$(abspath $(7)) PNR_CLOCKS="$(4)" $$($(1)_FLOW) \
+	@PNR_REPORT_DIR=$$(abspath $(7)) PNR_CLOCKS="$(4)" PNR_TIED="$(9)" $$($(1)_FLOW) \
 	  RUN_SCRIPT=$$(CURDIR)/flow/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check run \
 	  > $(7)/check.log 2>&1; \
 	  status=$$$$?; grep '^pnr: ' $(7)/check.log; \
@@ -48,6 +50,8 @@ $(1)-check: $(1)-flow
 	    { echo "pnr: summary has no line '$$$$line'"; exit 1; }; \
 	done
 	@! grep -q 'slack -' $(7)/pnr_summary.rpt || { echo "pnr: negative slack"; exit 1; }
+	@grep -qx "$$(strip outputs tied to a constant: $$(words $(9)) $$(sort $(9)))" $(7)/pnr_summary.rpt || \
+	  { echo "pnr: the tied outputs are not exactly the $$(words $(9)) expected ($$(sort $(9)))"; exit 1; }
 
 # Each bench on the synthesized netlist and on the routed one. With a TAP, first the proof
 # on each netlist that TMS high reaches Test-Logic-Reset from every state of its flops
@@ -79,7 +83,13 @@ $(1)-gate: $(1)-flow
 	done
 endef
 
-# imp_watch: the reset check from X and the worked example over the JTAG and SPI pins.
+# imp_watch: the reset check from X and the worked example over the JTAG and SPI pins. The
+# external boundary-scan port's outputs are the only ones tied to a constant, and only at
+# EXT_BSCAN = 0 (the default, unless flow/config.mk's top parameters set it to 1).
+IW_BSCAN_OUTPUTS := bscan_select_o bscan_reset_o bscan_capture_dr_o bscan_shift_dr_o \
+                    bscan_update_dr_o bscan_tdi_o bscan_extest_o bscan_clamp_o bscan_highz_o
+IW_PNR_EXT_BSCAN := $(shell sed -n 's/^export VERILOG_TOP_PARAMS *=.*EXT_BSCAN *\([01]\).*/\1/p' flow/config.mk)
+IW_PNR_TIED      := $(if $(filter 1,$(IW_PNR_EXT_BSCAN)),,$(IW_BSCAN_OUTPUTS))
 $(eval $(call PNR_template,pnr,flow/config.mk,imp_watch,clk_i 2000 tck_i 20000 spi_sclk_i 40000,\
-  tests/gate/tb_gate_reset.v tests/gate/tb_gate_worked_example.v,,$(BUILD)/pnr,yes))
+  tests/gate/tb_gate_reset.v tests/gate/tb_gate_worked_example.v,,$(BUILD)/pnr,yes,$(IW_PNR_TIED)))
 # ---- end of pnr --------------------------------------------------------------------------

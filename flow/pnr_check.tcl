@@ -1,7 +1,8 @@
 # Routed block check, run inside the stock flow on its final database, SDC and
 # extracted parasitics. Writes one summary line per figure to PNR_REPORT_DIR and exits 1
 # on an unrouted net, a router DRC violation, a check_setup finding, an untimed output, a
-# clock other than the specified ones, or a negative setup or hold slack at any corner.
+# set of tied outputs other than the expected one, a clock other than the specified ones,
+# or a negative setup or hold slack at any corner.
 set report_dir $::env(PNR_REPORT_DIR)
 # The block's clocks and their periods in ps, as PNR_CLOCKS gives them (NAME PERIOD ...).
 set clock_periods $::env(PNR_CLOCKS)
@@ -71,8 +72,22 @@ proc output_is_tied {port_name} {
   return 0
 }
 
+# The names in the first list and not in the second.
+proc names_not_in {names others} {
+  set out {}
+  foreach name $names {
+    if {$name ni $others} { lappend out $name }
+  }
+  return $out
+}
+
 proc run {} {
   global clock_periods failed
+
+  # The outputs that this block and configuration leave to a constant, as PNR_TIED names
+  # them (empty for none); the variable itself must be there.
+  if {![info exists ::env(PNR_TIED)]} { error "PNR_TIED is not set" }
+  set expected_tied [lsort -unique $::env(PNR_TIED)]
 
   source $::env(SCRIPTS_DIR)/load.tcl
   load_design 6_final.odb 6_final.sdc
@@ -103,7 +118,9 @@ proc run {} {
   # timed path.
   # An output tied to a constant (a port of an option left out, such as imp-watch's
   # external boundary-scan port with EXT_BSCAN = 0) has no path to time; it is counted
-  # apart, and only when the netlist shows its driver to be a tie cell.
+  # apart, only when the netlist shows its driver to be a tie cell, and the tied set must
+  # be the expected one: a functional output that synthesis reduced to a constant fails,
+  # and so does an expected one that is not tied.
   set untimed {}
   set tied {}
   foreach port [all_outputs] {
@@ -116,8 +133,14 @@ proc run {} {
     }
   }
   note [string trim "outputs without a timed path: [llength $untimed] $untimed"]
+  set tied [lsort $tied]
   note [string trim "outputs tied to a constant: [llength $tied] $tied"]
   if {[llength $untimed] > 0} { set failed 1 }
+  set unexpected [names_not_in $tied $expected_tied]
+  set missing [names_not_in $expected_tied $tied]
+  note [string trim "tied outputs not expected: [llength $unexpected] $unexpected"]
+  note [string trim "expected tied outputs not tied: [llength $missing] $missing"]
+  if {[llength $unexpected] > 0 || [llength $missing] > 0} { set failed 1 }
 
   # A signal net with two or more pins needs wires; nets of one pin have nothing to route.
   set routed 0

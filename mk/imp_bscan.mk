@@ -54,9 +54,10 @@ $(eval $(call ELAB_template,elab-imp_bscan_chain,imp_bscan_chain,rtl/imp_bscan.f
 # configuration, TCK only.
 $(eval $(call STA_template,sta-imp_bscan,imp_bscan,rtl/imp_bscan.f,,constraints/imp_bscan.sdc,tck_i,$(BUILD)/sta-imp_bscan,))
 
-# Place and route in the stock flow (flow/imp_bscan/config.mk) and its checks; on the
-# synthesized and routed netlists the TAP reset proof, and in Icarus the reset check from X
-# (power-on reset ANDed with TRST_n) and the top-level EXTEST sequence over the JTAG pins.
+# Place and route in the stock flow (flow/imp_bscan/config.mk) and its checks (no output
+# tied to a constant); on the synthesized and routed netlists the TAP reset proof, and in
+# Icarus the reset check from X (power-on reset ANDed with TRST_n) and the top-level EXTEST
+# sequence over the JTAG pins.
 IB_GATE_BENCHES := tests/gate/tb_gate_imp_bscan_reset.v tests/gate/tb_gate_imp_bscan_extest.v
 $(eval $(call PNR_template,pnr-imp_bscan,flow/imp_bscan/config.mk,imp_bscan,tck_i 20000,\
-  $(IB_GATE_BENCHES),,$(BUILD)/pnr-imp_bscan,yes))
+  $(IB_GATE_BENCHES),,$(BUILD)/pnr-imp_bscan,yes,))

@@ -50,7 +50,8 @@ $(eval $(call STA_template,sta-imp_trace,imp_trace,flow/imp_trace/imp_trace_asap
 # bench of the list that is missing fails pnr-imp_trace-gate before any bench is built.
 IT_GATE_BENCHES := tests/gate/tb_gate_trace_reset.v tests/gate/tb_gate_trace_capture.v
 IT_GATE_MODELS  := verif/models/fakeram7_2048x39.v
-$(eval $(call PNR_template,pnr-imp_trace,flow/imp_trace/config.mk,imp_trace,clk_i 2000,$(IT_GATE_BENCHES),$(IT_GATE_MODELS),$(BUILD)/pnr-imp_trace))
+# No TAP, and no output tied to a constant.
+$(eval $(call PNR_template,pnr-imp_trace,flow/imp_trace/config.mk,imp_trace,clk_i 2000,$(IT_GATE_BENCHES),$(IT_GATE_MODELS),$(BUILD)/pnr-imp_trace,,))
 
 .PHONY: pnr-imp_trace-benches
 pnr-imp_trace-gate: pnr-imp_trace-benches
