@@ -103,8 +103,13 @@ Known weaknesses
   one edge; ``iw_halt_ctrl`` proves that of its outputs (``fv_a_capture_not_release``).
   With NUM_WP = 3 no address is reserved, so the reserved-address assertions hold
   vacuously there and that task's cover list has no reserved read.
-- The gate-level reset bench does not check the reset values of ``trig_o`` and
-  ``aux_valid_o``; they are left unconnected there.
+- The gate-level worked example (``tests/gate/tb_gate_worked_example.v``) checks
+  ``aux_write_o``, ``aux_addr_o`` and ``aux_wdata_o`` in the ``aux_valid_o`` cycles of
+  its three AUX_DATA accesses and ``aux_addr_o`` after them; their values during the
+  accesses to other registers (which the specification leaves to the arbitrated access)
+  are not checked at gate level, nor is ``break_o``'s edge after the halting fire (only
+  that it is 1 afterwards). Every ``aux_addr_o`` and ``aux_wdata_o`` bit is 1 in one
+  checked value and 0 at reset.
 - Through the pins a host write's landing edge is not chosen by the test (the
   crossings give 1 to 4 clocks): the top-level cases that write PASS, a control
   value or a chain source's control value in the cycle of a match

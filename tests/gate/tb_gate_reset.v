@@ -3,23 +3,28 @@
 // power-on reset pulsed with no clock edge, the block out of reset on the first clk_i
 // edge; then, after JTAG writes in scan test mode, a second rst_ni pulse with no clock
 // edge; then function: both resets held low with clk_i and TCK running and SCLK idle,
-// then released. Every control output must be known and at the specification's reset
-// value in and after each reset.
+// then released. Every control output and the auxiliary port's outputs must be known and
+// at the specification's reset value in and after each reset.
 `timescale 1ns / 1ps
 module tb_gate_reset;
   // Clock periods in ns ("Clocks and resets"); SCLK idles low between frames (mode 0).
   localparam real GR_CLK_HALF = 1.0;
   localparam real GR_TCK_HALF = 10.0;
-  // Control outputs, in the order of gr_name: break_o down to spi_miso_oe_o.
-  localparam integer GR_NUM_CTRL = 9;
+  // Checked outputs, in the order of gr_name: break_o down to spi_miso_oe_o, then
+  // trig_o[1:0], aux_valid_o, aux_write_o, aux_addr_o[7:0] and aux_wdata_o[31:0].
+  localparam integer GR_NUM_CTRL = 53;
   // Reset values: halt cause, control and mailbox registers all 0, so only
   // mbox_c2h_ready_o (NOT C2H_FULL) is 1; the TAP is in Test-Logic-Reset or Run-Test/Idle
-  // and CS_n is high.
-  localparam [GR_NUM_CTRL-1:0] GR_RESET_VALUE = 9'b000000100;
+  // and CS_n is high. Watchpoints come out disabled, so trig_o is 0; no access is in
+  // flight, so aux_valid_o, aux_write_o and aux_wdata_o are 0 ("Auxiliary register
+  // port": 0 between accesses), and aux_addr_o is AUX_ADDR's INDEX, reset 0.
+  localparam [GR_NUM_CTRL-1:0] GR_RESET_VALUE = {9'b000000100, 2'b00, 1'b0, 1'b0, 8'h00, 32'h0};
   // After control 0x3F (DBGRQ, DBGACK, INTDIS, MON_EN, DISABLE), a host word waiting and a
   // chip word taken: halted, so break_o, freeze_o, dbgack_o and intdis_o are 1; no MON
-  // bit (DISABLE blocks every hit); H2C_FULL and C2H_FULL set; TAP in Run-Test/Idle.
-  localparam [GR_NUM_CTRL-1:0] GR_LOADED_VALUE = 9'b111101000;
+  // bit (DISABLE blocks every hit); H2C_FULL and C2H_FULL set; TAP in Run-Test/Idle. No
+  // watchpoint fires (DISABLE, and halted), no access is in flight and AUX_ADDR was not
+  // written, so the auxiliary port is as at reset.
+  localparam [GR_NUM_CTRL-1:0] GR_LOADED_VALUE = {9'b111101000, 2'b00, 1'b0, 1'b0, 8'h00, 32'h0};
   // System clocks checked after the release: more than two TCK periods.
   localparam integer GR_CHECK_CYCLES = 48;
   localparam [3:0] GR_IR_SCAN_N = 4'b0010;
@@ -63,6 +68,11 @@ module tb_gate_reset;
   wire [31:0] mbox_h2c_data_o;
   wire        mbox_h2c_valid_o;
   wire        mbox_c2h_ready_o;
+  wire [ 1:0] trig_o;
+  wire        aux_valid_o;
+  wire        aux_write_o;
+  wire [ 7:0] aux_addr_o;
+  wire [31:0] aux_wdata_o;
 
   // The netlist is mapped with NUM_WP = 2 and the default widths, and has no parameters.
   imp_watch u_dut (
@@ -96,12 +106,12 @@ module tb_gate_reset;
       .mbox_c2h_data_i (mbox_c2h_data_i),
       .mbox_c2h_valid_i(mbox_c2h_valid_i),
       .mbox_c2h_ready_o(mbox_c2h_ready_o),
-      .trig_o          (),
+      .trig_o          (trig_o),
       .ext_halt_i      (1'b0),
-      .aux_valid_o     (),
-      .aux_write_o     (),
-      .aux_addr_o      (),
-      .aux_wdata_o     (),
+      .aux_valid_o     (aux_valid_o),
+      .aux_write_o     (aux_write_o),
+      .aux_addr_o      (aux_addr_o),
+      .aux_wdata_o     (aux_wdata_o),
       .aux_rdata_i     (32'd0)
   );
 
@@ -114,23 +124,49 @@ module tb_gate_reset;
     mbox_h2c_valid_o,
     mbox_c2h_ready_o,
     tdo_oe_o,
-    spi_miso_oe_o
+    spi_miso_oe_o,
+    trig_o,
+    aux_valid_o,
+    aux_write_o,
+    aux_addr_o,
+    aux_wdata_o
   };
 
+  // The port of a bit of gr_ctrl; gr_port_bit gives the bit within that port.
   function [8*16-1:0] gr_name;
     input integer bit_index;
     begin
-      case (bit_index)
-        8: gr_name = "break_o";
-        7: gr_name = "freeze_o";
-        6: gr_name = "dbgack_o";
-        5: gr_name = "intdis_o";
-        4: gr_name = "monitor_irq_o";
-        3: gr_name = "mbox_h2c_valid_o";
-        2: gr_name = "mbox_c2h_ready_o";
-        1: gr_name = "tdo_oe_o";
-        default: gr_name = "spi_miso_oe_o";
-      endcase
+      if (bit_index < 32) gr_name = "aux_wdata_o";
+      else if (bit_index < 40) gr_name = "aux_addr_o";
+      else if (bit_index < 44) begin
+        case (bit_index)
+          40: gr_name = "aux_write_o";
+          41: gr_name = "aux_valid_o";
+          default: gr_name = "trig_o";
+        endcase
+      end else begin
+        case (bit_index)
+          52: gr_name = "break_o";
+          51: gr_name = "freeze_o";
+          50: gr_name = "dbgack_o";
+          49: gr_name = "intdis_o";
+          48: gr_name = "monitor_irq_o";
+          47: gr_name = "mbox_h2c_valid_o";
+          46: gr_name = "mbox_c2h_ready_o";
+          45: gr_name = "tdo_oe_o";
+          default: gr_name = "spi_miso_oe_o";
+        endcase
+      end
+    end
+  endfunction
+
+  function integer gr_port_bit;
+    input integer bit_index;
+    begin
+      if (bit_index < 32) gr_port_bit = bit_index;
+      else if (bit_index < 40) gr_port_bit = bit_index - 32;
+      else if (bit_index == 42 || bit_index == 43) gr_port_bit = bit_index - 42;
+      else gr_port_bit = 0;
     end
   endfunction
 
@@ -149,14 +185,14 @@ module tb_gate_reset;
       for (bit_index = 0; bit_index < GR_NUM_CTRL; bit_index = bit_index + 1) begin
         if (gr_ctrl[bit_index] !== 1'b0 && gr_ctrl[bit_index] !== 1'b1) begin
           if (gr_unknown < 20) begin
-            $display("FAIL %0s: %0s is %b at %0t ps", phase, gr_name(bit_index),
-                     gr_ctrl[bit_index], $time);
+            $display("FAIL %0s: %0s[%0d] is %b at %0t ps", phase, gr_name(bit_index), gr_port_bit(
+                     bit_index), gr_ctrl[bit_index], $time);
           end
           gr_unknown = gr_unknown + 1;
         end else if (gr_ctrl[bit_index] !== expected[bit_index]) begin
           if (gr_wrong < 20) begin
-            $display("FAIL %0s: %0s is %b, expected %b, at %0t ps", phase, gr_name(bit_index),
-                     gr_ctrl[bit_index], expected[bit_index], $time);
+            $display("FAIL %0s: %0s[%0d] is %b, expected %b, at %0t ps", phase, gr_name(bit_index),
+                     gr_port_bit(bit_index), gr_ctrl[bit_index], expected[bit_index], $time);
           end
           gr_wrong = gr_wrong + 1;
         end
@@ -358,7 +394,7 @@ module tb_gate_reset;
       gr_check("after reset");
     end
     if (gr_unknown == 0 && gr_wrong == 0) begin
-      $display("PASS gate_reset: %0d control outputs known and at reset value, %0d checks",
+      $display("PASS gate_reset: %0d output bits known and at reset value, %0d checks",
                GR_NUM_CTRL, gr_checks);
     end else begin
       $display("FAIL gate_reset: %0d unknown and %0d wrong output samples in %0d checks",

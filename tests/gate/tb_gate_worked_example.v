@@ -1,7 +1,9 @@
 // Gate-level worked example: from flops and resets at X, the JTAG pins read IDCODE, select
 // the debug chain, write 0x3F to debug control and read back 0x37 while the design halts
-// within the landing budget; then two SPI frames read the identification register.
-// Every expected value is taken from the specification.
+// within the landing budget; then two SPI frames read the identification register. Then
+// SPI frames write AUX_ADDR and two AUX_DATA words and read one, and JTAG resumes and arms
+// a trigger-only and a halting watchpoint that fire on bus cycles, so that trig_o and
+// every auxiliary port output move. Every expected value is taken from the specification.
 `timescale 1ns / 1ps
 module tb_gate_worked_example;
   // Clock periods in ns ("Clocks and resets"); TCK and SCLK start off the system clock's grid.
@@ -12,8 +14,8 @@ module tb_gate_worked_example;
   localparam real GW_SCLK_PHASE = 0.7;
   // CS_n high time between frames: one SCLK period, above the 6-clock minimum.
   localparam real GW_CS_HIGH = 40.0;
-  // Whole run bound in ns; the sequence needs about 10 us.
-  localparam real GW_TIMEOUT = 100000.0;
+  // Whole run bound in ns; the sequence needs about 40 us.
+  localparam real GW_TIMEOUT = 200000.0;
   // "Crossings": a write reaches its register within 4 system clocks of the Update-DR fall,
   // and DBGRQ reaches DBGACK within the same budget.
   localparam integer GW_LANDING_BUDGET = 4;
@@ -36,6 +38,28 @@ module tb_gate_worked_example;
   localparam [39:0] GW_SPI_READ_ID = {2'b00, 1'b0, 5'h1F, 32'h00000000};
   localparam [39:0] GW_SPI_FIRST_RESPONSE = 40'h0;
   localparam [39:0] GW_SPI_ID_RESPONSE = {3'b001, 5'h1F, 32'h00000202};
+  // Auxiliary register port: AUX_ADDR (0x0F) with AUTOINC (bit 31) and INDEX 0xFE, so the
+  // accesses use INDEX 0xFE, 0xFF and 0x00 (modulo 256) and leave it at 0x01. The two
+  // written words are complements, so every bit of aux_wdata_o is 1 in one of them.
+  localparam [4:0] GW_AUX_ADDR = 5'h0F;
+  localparam [4:0] GW_AUX_DATA = 5'h17;
+  localparam [7:0] GW_AUX_INDEX = 8'hFE;
+  localparam [31:0] GW_AUX_ADDR_VALUE = {1'b1, 23'h0, GW_AUX_INDEX};
+  localparam [31:0] GW_AUX_WORD = 32'hA5C3_1E0F;
+  localparam [31:0] GW_AUX_RDATA = 32'h3C96_5AE1;
+  // Writes answer {DONE, address echo, data 0}; a read answers its data ("SPI slave").
+  localparam integer GW_AUX_ACCESSES = 3;
+  // Resume and watchpoints ("Halt protocol", "Watchpoint registers"): control 0, then W1C
+  // of REQ (halt cause bit 3). Watchpoint n at 0x08 + 8n: address value (index 0), data
+  // mask (3) all ones, control mask (5) 0xFF (every control bit ignored), control value
+  // (4) ENABLE (bit 8) with ACTION (12:11) 10 trigger only for watchpoint 0 and 11 halt
+  // for watchpoint 1.
+  localparam [31:0] GW_CAUSE_REQ = 32'h0000_0008;
+  localparam [31:0] GW_WP0_ADDR = 32'h0000_1000;
+  localparam [31:0] GW_WP1_ADDR = 32'h0000_2000;
+  localparam [31:0] GW_WP0_CONTROL = 32'h0000_1100;
+  localparam [31:0] GW_WP1_CONTROL = 32'h0000_1900;
+  localparam [31:0] GW_NO_WP_ADDR = 32'h0000_3000;
 
   reg         clk_i;
   reg         rst_ni;
@@ -54,6 +78,7 @@ module tb_gate_worked_example;
   reg         mbox_h2c_ready_i;
   reg  [31:0] mbox_c2h_data_i;
   reg         mbox_c2h_valid_i;
+  reg  [31:0] aux_rdata_i;
   wire        tdo_o;
   wire        tdo_oe_o;
   wire        spi_miso_o;
@@ -66,6 +91,11 @@ module tb_gate_worked_example;
   wire [31:0] mbox_h2c_data_o;
   wire        mbox_h2c_valid_o;
   wire        mbox_c2h_ready_o;
+  wire [ 1:0] trig_o;
+  wire        aux_valid_o;
+  wire        aux_write_o;
+  wire [ 7:0] aux_addr_o;
+  wire [31:0] aux_wdata_o;
 
   // The netlist is mapped with NUM_WP = 2 and the default widths, and has no parameters.
   imp_watch u_dut (
@@ -99,13 +129,13 @@ module tb_gate_worked_example;
       .mbox_c2h_data_i (mbox_c2h_data_i),
       .mbox_c2h_valid_i(mbox_c2h_valid_i),
       .mbox_c2h_ready_o(mbox_c2h_ready_o),
-      .trig_o          (),
+      .trig_o          (trig_o),
       .ext_halt_i      (1'b0),
-      .aux_valid_o     (),
-      .aux_write_o     (),
-      .aux_addr_o      (),
-      .aux_wdata_o     (),
-      .aux_rdata_i     (32'd0)
+      .aux_valid_o     (aux_valid_o),
+      .aux_write_o     (aux_write_o),
+      .aux_addr_o      (aux_addr_o),
+      .aux_wdata_o     (aux_wdata_o),
+      .aux_rdata_i     (aux_rdata_i)
   );
 
   integer gw_errors;
@@ -262,6 +292,83 @@ module tb_gate_worked_example;
 
   always #(GW_CLK_HALF) clk_i = ~clk_i;
 
+  // Rising clk_i edges since the start, and after reset, at every falling edge (mid
+  // cycle): trig_o and the auxiliary port known, each trig_o pulse and each aux_valid_o
+  // cycle recorded with the edge that launched it.
+  integer        gw_clk_edge;
+  reg            gw_watch;
+  integer        gw_unknown;
+  integer        gw_trig_count[                0:1];
+  integer        gw_trig_edge [                0:1];
+  integer        gw_aux_count;
+  reg            gw_aux_write [0:GW_AUX_ACCESSES-1];
+  reg     [ 7:0] gw_aux_addr  [0:GW_AUX_ACCESSES-1];
+  reg     [31:0] gw_aux_wdata [0:GW_AUX_ACCESSES-1];
+  integer        gw_bit;
+  initial gw_clk_edge = 0;
+  always @(posedge clk_i) gw_clk_edge = gw_clk_edge + 1;
+  always @(negedge clk_i) begin
+    if (gw_watch) begin
+      if (^{trig_o, aux_valid_o, aux_write_o, aux_addr_o, aux_wdata_o} === 1'bx) begin
+        if (gw_unknown == 0) begin
+          $display("FAIL trig_o %b, aux_valid_o %b, aux_write_o %b, aux_addr_o %h or %0s %h, %0s",
+                   trig_o, aux_valid_o, aux_write_o, aux_addr_o, "aux_wdata_o", aux_wdata_o,
+                   "unknown after reset");
+        end
+        gw_unknown = gw_unknown + 1;
+      end
+      for (gw_bit = 0; gw_bit < 2; gw_bit = gw_bit + 1) begin
+        if (trig_o[gw_bit] === 1'b1) begin
+          gw_trig_count[gw_bit] = gw_trig_count[gw_bit] + 1;
+          gw_trig_edge[gw_bit]  = gw_clk_edge;
+        end
+      end
+      if (aux_valid_o === 1'b1) begin
+        if (gw_aux_count < GW_AUX_ACCESSES) begin
+          gw_aux_write[gw_aux_count] = aux_write_o;
+          gw_aux_addr[gw_aux_count]  = aux_addr_o;
+          gw_aux_wdata[gw_aux_count] = aux_wdata_o;
+        end
+        gw_aux_count = gw_aux_count + 1;
+      end
+    end
+  end
+
+  // One debug-chain write over JTAG from Run-Test/Idle, back in Run-Test/Idle.
+  task gw_jtag_write;
+    input [4:0] address;
+    input [31:0] data;
+    reg [37:0] shifted_out;
+    begin
+      gw_dr_scan(38, {1'b1, address, data}, shifted_out);
+      gw_leave_update;
+      repeat (2) gw_tck_step(1'b0, 1'b0);
+    end
+  endtask
+
+  // One bus cycle, sampled at the next rising clk_i edge (edge N, returned); the bus is
+  // idle again from the falling edge after it.
+  task gw_bus_cycle;
+    input [31:0] address;
+    output integer sample_edge;
+    begin
+      @(negedge clk_i);
+      bus_valid_i = 1'b1;
+      bus_addr_i  = address;
+      bus_data_i  = ~address;
+      bus_ctrl_i  = 5'h0B;
+      @(posedge clk_i);
+      // Read at the falling edge, after the rising edge has counted itself.
+      @(negedge clk_i);
+      sample_edge = gw_clk_edge;
+      bus_valid_i = 1'b0;
+      bus_addr_i  = 32'h0;
+      bus_data_i  = 32'h0;
+      bus_ctrl_i  = 5'h0;
+      repeat (4) @(negedge clk_i);
+    end
+  endtask
+
   initial begin
     tck_i = 1'b0;
     #(GW_TCK_PHASE);
@@ -274,13 +381,25 @@ module tb_gate_worked_example;
     $finish;
   end
 
-  reg [37:0] gw_captured;
-  reg [ 3:0] gw_ir_captured;
-  reg [39:0] gw_miso;
+  reg     [37:0] gw_captured;
+  reg     [ 3:0] gw_ir_captured;
+  reg     [39:0] gw_miso;
+  integer        gw_access;
+  integer        gw_edge;
+  reg     [39:0] gw_got;
+  reg     [39:0] gw_want;
   initial begin
     gw_errors        = 0;
     gw_checks        = 0;
     gw_oe_errors     = 0;
+    gw_watch         = 1'b0;
+    gw_unknown       = 0;
+    gw_trig_count[0] = 0;
+    gw_trig_count[1] = 0;
+    gw_trig_edge[0]  = 0;
+    gw_trig_edge[1]  = 0;
+    gw_aux_count     = 0;
+    aux_rdata_i      = 32'h0;
     clk_i            = 1'b0;
     rst_ni           = 1'bx;
     trst_ni          = 1'bx;
@@ -306,6 +425,8 @@ module tb_gate_worked_example;
     trst_ni = 1'b1;
     #(3.1 * GW_TCK_HALF);
     rst_ni = 1'b1;
+    @(negedge clk_i);
+    gw_watch = 1'b1;
     // Test-Logic-Reset for six TCKs while the channel's TCK half leaves reset.
     repeat (6) gw_tck_step(1'b1, 1'b0);
     gw_tck_step(1'b0, 1'b0);
@@ -343,12 +464,77 @@ module tb_gate_worked_example;
     gw_spi_frame(GW_SPI_READ_ID, gw_miso);
     gw_expect("SPI response of the identification read", gw_miso, GW_SPI_ID_RESPONSE);
 
+    // Auxiliary port over SPI: nothing has moved it yet.
+    gw_expect("aux_addr_o and trig_o before any access", {30'h0, aux_addr_o, trig_o}, 40'h0);
+    gw_spi_frame({2'b00, 1'b1, GW_AUX_ADDR, GW_AUX_ADDR_VALUE}, gw_miso);
+    gw_expect("SPI response before the AUX_ADDR write", gw_miso, GW_SPI_ID_RESPONSE);
+    gw_expect("aux_addr_o after the AUX_ADDR write", {32'h0, aux_addr_o}, {32'h0, GW_AUX_INDEX});
+    gw_expect("aux_valid_o cycles after AUX_ADDR write", gw_aux_count, 0);
+    gw_spi_frame({2'b00, 1'b1, GW_AUX_DATA, GW_AUX_WORD}, gw_miso);
+    gw_expect("SPI response of the AUX_ADDR write", gw_miso, {3'b001, GW_AUX_ADDR, 32'h0});
+    gw_spi_frame({2'b00, 1'b1, GW_AUX_DATA, ~GW_AUX_WORD}, gw_miso);
+    gw_expect("SPI response of AUX_DATA write 1", gw_miso, {3'b001, GW_AUX_DATA, 32'h0});
+    // The companion answers the read from its own flops.
+    aux_rdata_i = GW_AUX_RDATA;
+    gw_spi_frame({2'b00, 1'b0, GW_AUX_DATA, 32'h0}, gw_miso);
+    gw_expect("SPI response of AUX_DATA write 2", gw_miso, {3'b001, GW_AUX_DATA, 32'h0});
+    gw_spi_frame(GW_SPI_READ_ID, gw_miso);
+    aux_rdata_i = 32'h0;
+    gw_expect("SPI response of the AUX_DATA read", gw_miso, {3'b001, GW_AUX_DATA, GW_AUX_RDATA});
+    gw_expect("aux_addr_o after three accesses", {32'h0, aux_addr_o}, 40'h01);
+    // One aux_valid_o cycle per access, with the write flag, INDEX and data of that access.
+    gw_expect("aux_valid_o cycles", gw_aux_count, GW_AUX_ACCESSES);
+    for (gw_access = 0; gw_access < GW_AUX_ACCESSES; gw_access = gw_access + 1) begin
+      gw_got  = {31'h0, gw_aux_write[gw_access], gw_aux_addr[gw_access]};
+      gw_want = {31'h0, gw_access < 2, GW_AUX_INDEX + gw_access[7:0]};
+      gw_expect("aux_write_o and aux_addr_o of an access", gw_got, gw_want);
+      if (gw_access < 2) begin
+        gw_want = {8'h0, gw_access == 0 ? GW_AUX_WORD : ~GW_AUX_WORD};
+        gw_expect("aux_wdata_o of a write", {8'h0, gw_aux_wdata[gw_access]}, gw_want);
+      end
+    end
+
+    // Resume over JTAG: DBGRQ and DISABLE off, then REQ cleared; break_o falls.
+    repeat (4) gw_tck_step(1'b0, 1'b0);
+    gw_jtag_write(5'h00, 32'h0);
+    gw_jtag_write(5'h02, GW_CAUSE_REQ);
+    gw_expect("halt outputs after the resume", {37'h0, break_o, dbgack_o, intdis_o}, 40'h0);
+    // Watchpoint 0 trigger only, watchpoint 1 halting; control value (ENABLE) last.
+    gw_jtag_write(5'h08, GW_WP0_ADDR);
+    gw_jtag_write(5'h0B, 32'hFFFF_FFFF);
+    gw_jtag_write(5'h0D, 32'h0000_00FF);
+    gw_jtag_write(5'h0C, GW_WP0_CONTROL);
+    gw_jtag_write(5'h10, GW_WP1_ADDR);
+    gw_jtag_write(5'h13, 32'hFFFF_FFFF);
+    gw_jtag_write(5'h15, 32'h0000_00FF);
+    gw_jtag_write(5'h14, GW_WP1_CONTROL);
+    gw_expect("trig_o before any bus cycle", {38'h0, trig_o}, 40'h0);
+    // A cycle that matches neither: no pulse.
+    gw_bus_cycle(GW_NO_WP_ADDR, gw_edge);
+    gw_got = {8'h0, gw_trig_count[0][15:0], gw_trig_count[1][15:0]};
+    gw_expect("trig_o after a cycle matching none", gw_got, 40'h0);
+    // Watchpoint 0 fires on the cycle sampled at edge N: trig_o[0] high for the one clock
+    // from N+1, no halt.
+    gw_bus_cycle(GW_WP0_ADDR, gw_edge);
+    gw_expect("trig_o[0] pulses, clocks high", {8'h0, gw_trig_count[0]}, 40'h1);
+    gw_expect("trig_o[0] edge after sampling edge", {8'h0, gw_trig_edge[0] - gw_edge}, 40'h1);
+    gw_expect("trig_o[1] pulses after watchpoint 0", {8'h0, gw_trig_count[1]}, 40'h0);
+    gw_expect("break_o after a trigger-only fire", {39'h0, break_o}, 40'h0);
+    // Watchpoint 1 halts: trig_o[1] for one clock from N+1, break_o from N+1 on.
+    gw_bus_cycle(GW_WP1_ADDR, gw_edge);
+    gw_expect("trig_o[1] pulses, clocks high", {8'h0, gw_trig_count[1]}, 40'h1);
+    gw_expect("trig_o[1] edge after sampling edge", {8'h0, gw_trig_edge[1] - gw_edge}, 40'h1);
+    gw_expect("trig_o[0] pulses after watchpoint 1", {8'h0, gw_trig_count[0]}, 40'h1);
+    gw_expect("break_o after a halting fire", {39'h0, break_o}, 40'h1);
+    gw_expect("trig_o, aux outputs known after reset", {8'h0, gw_unknown}, 40'h0);
+    gw_expect("aux_valid_o cycles at the end", gw_aux_count, GW_AUX_ACCESSES);
+
     if (gw_oe_errors != 0) begin
       gw_errors = gw_errors + 1;
     end
     if (gw_errors == 0) begin
-      $display("PASS gate_worked_example: IDCODE, control 0x3F/0x37, halt, SPI ID; %0d checks",
-               gw_checks);
+      $display("PASS gate_worked_example: IDCODE, control 0x3F/0x37, halt, SPI ID, %0s; %0d checks",
+               "AUX_ADDR and AUX_DATA, trig_o of both watchpoints", gw_checks);
     end else begin
       $display(
           "FAIL gate_worked_example: %0d of %0d checks failed, %0d output-enable samples wrong",
