@@ -385,17 +385,19 @@ closed the segment during its post count).
 Readout
 =======
 
-The window holds at most one entry (flag HELD) and a word index W (0, 1, 2).
-END is "the read pointer's segment is not closed, or INDEX >= LEN of that
-segment". READY is HELD and not END.
+The window holds at most one entry (flag HELD), a word index W (0, 1, 2) and a
+flag STALE (the pointer's segment lost the content RD_PTR was written for; no
+register bit of its own). END is "STALE, or the read pointer's segment is not
+closed, or INDEX >= LEN of that segment". READY is HELD and not END.
 
 =================== =====================================================================
 access (edge E)     result
 =================== =====================================================================
-write RD_PTR        SEG and INDEX loaded; HELD = 0; W = 0
+write RD_PTR        SEG and INDEX loaded; HELD = 0; W = 0; STALE = 0
 read, W = 0         returns word 0. READY = 1: W = 1. READY = 0: nothing changes
 read, W = 1         returns A of the held entry; W = 2
-read, W = 2         returns D of the held entry; W = 0; HELD = 0; INDEX = INDEX + 1
+read, W = 2         returns D of the held entry; W = 0; HELD = 0; INDEX = INDEX + 1;
+                    STALE unchanged
 =================== =====================================================================
 
 A capture step at edge X that changes the table entry of the pointer's segment
@@ -408,17 +410,36 @@ reopened. A fetch reads the address that `Capture step`_'s consequences give for
 entry INDEX of segment SEG, with the table and the working L as they stand just
 before the edge at which the read enters the RAM input flops.
 
+STALE: a capture step at edge X that clears segment SEG or reopens it sets
+STALE at edge X+1, unless an RD_PTR write lands at X or at X+1 (a pointer
+written on the step's own edge or later is not made stale by that step).
+ARM's clear of the table (an accepted ARM) clears every segment, whatever SEG;
+a reopen is an open (advance() or REARM) of a segment that is closed, which
+only RING = 1 does. Only an RD_PTR write clears STALE, on its access edge; a
+word-2 pop leaves it as it is (INDEX still steps), and reset clears it.
+
+While STALE is set, END = 1, READY = 0 and nothing is fetched, also once the
+segment has closed again with new content: the host writes RD_PTR again.
+STALE shows in END and READY from access edge X+2, one clock late like the
+table change of that step (which also cleared HELD at X+1), and END then
+reads 1 at every access until the next RD_PTR write lands, the
+access after a word-2 pop included. After an ARM written at access edge E
+(stepped at E+1), a pointer written at E-1 or earlier reads END = 1 from
+access edge E+3 on; one written at E+1 or later is not stale.
+
 Prefetch: whenever HELD = 0, END = 0 and W = 0 the window fetches entry INDEX
 of segment SEG. The one RAM port goes to the capture's write whenever the
 capture step stores a slot; a read takes only a clock with no write, so a read
 never delays a write. After a pointer change at access edge E (an RD_PTR write
 or a word-2 pop):
 
-* access edge E+1: READY = 0, END = 0 (not yet evaluated);
+* access edge E+1: READY = 0, END = 0 (not yet evaluated); after a word-2
+  pop with STALE set after edge E, END = 1;
 * from E+2: END is valid;
 * the read enters the RAM input flops on the first edge F >= E+2 at which no
-  write enters them and whose previous edge did not change the table entry of
-  segment SEG; the RAM reads at F+1, HELD is set at F+2;
+  write enters them, whose previous edge did not change the table entry of
+  segment SEG, and before which STALE is 0 (a STALE pointer has no F); the
+  RAM reads at F+1, HELD is set at F+2;
 * READY reads 1 from access edge F+3: E+5 at the earliest, when no slot is
   stored from edge E+2 on.
 
@@ -429,9 +450,13 @@ While the capture stores a slot on every clock (qualifier ALL and the bus valid
 on every clock) no read can be served and READY stays 0 with END = 0: the host
 polls. A pointer to the open segment, to a segment never closed or past LEN
 reads END = 1 and fetches nothing; when that segment closes (its END clears),
-the fetch starts by itself. A host reads a segment by writing RD_PTR = (s, 0),
-then, LEN times: read RD_DATA until READY = 1 (or END = 1: no entry), then read
-RD_DATA twice more.
+the fetch starts by itself, as long as the segment was not cleared or
+reopened since RD_PTR was written (STALE = 0). After such a clear or reopen
+the pointer keeps END = 1 and fetches nothing until RD_PTR is written again,
+whatever the segment holds by then, so one pointer never reads from two
+capture windows. A host reads a segment by writing RD_PTR = (s, 0), then, LEN
+times: read RD_DATA until READY = 1 (or END = 1: no entry), then read RD_DATA
+twice more.
 
 RAM
 ===
@@ -482,8 +507,10 @@ read of the open segment, of a segment     END = 1, no fetch, no side effect
 not closed, of SEG >= S
 read past a segment's end (INDEX >= LEN)   END = 1, no fetch, no side effect
 read with no free RAM cycle yet            READY = 0, END = 0, no side effect; host retries
-read segment reopened (RING) or table      HELD cleared, END = 1; a partly read entry completes
-cleared (ARM) during readout               from the window
+read segment reopened (RING) or table      HELD cleared, STALE = 1: END = 1, nothing fetched,
+cleared (ARM) after RD_PTR was written     also once the segment has closed again, until RD_PTR
+(during readout or before it)              is written again; a word-2 pop keeps STALE; a partly
+                                           read entry completes from the window
 timestamp saturation                       delta = 2^TS_W - 1 with GAP = 1
 exactly 2^TS_W - 1 clocks                  delta = 2^TS_W - 1 with GAP = 0
 reset in operation                         every register, the table, the state (IDLE) and the
@@ -534,13 +561,15 @@ it_capture #(DEPTH, SEG_MAX, TS_W, AW, ENTRY_W)
    step's store, into the RAM input flops on this edge), ``cp_state_o``,
    ``cp_cur_seg_o``, ``cp_cfg_err_o``, ``cp_missed_o`` (events of this edge),
    ``cp_wk_seg_log2_o`` (the working copy, changed in an ARM's step), the table
-   ``cp_tb_*_o`` (fields 0 while a segment is not closed) and ``cp_tb_touch_o``
-   (flop: the previous step changed that entry).
+   ``cp_tb_*_o`` (fields 0 while a segment is not closed), ``cp_tb_touch_o``
+   (flop: the previous step changed that entry) and ``cp_tb_clear_o`` (flop:
+   the previous step cleared that entry by an accepted ARM or reopened it).
 
 it_readout #(SEG_MAX, TS_W, AW, ENTRY_W)
-   the read pointer, END, the entry's address (a flop), the window (HELD, W, the
-   RAM output flop). out: ``ro_rd_req_o``, ``ro_rd_addr_o``, ``ro_ready_o``,
-   ``ro_end_o``, ``ro_word_o`` (the word a read of RD_DATA returns), the pointer.
+   the read pointer, STALE, END, the entry's address (a flop), the window
+   (HELD, W, the RAM output flop). out: ``ro_rd_req_o``, ``ro_rd_addr_o``,
+   ``ro_ready_o``, ``ro_end_o``, ``ro_word_o`` (the word a read of RD_DATA
+   returns), the pointer.
 
 it_ram_arb #(AW, ENTRY_W)
    the RAM input flops ``ar_ce_q_o``, ``ar_we_q_o``, ``ar_addr_q_o``,
@@ -576,7 +605,9 @@ Bound checkers (verif/checkers, their own file list), run in every test:
 * readout handshake: READY implies HELD, and the segment closed with INDEX < LEN
   on the clock before; a word-0 read with READY = 0 changes nothing; the word
   sequence 0, 1, 2 with INDEX + 1; one fetch at a time; HELD is set only by a
-  fetch issued for the current pointer;
+  fetch issued for the current pointer; STALE set by a clear or reopen of
+  segment SEG (not on or after an RD_PTR write's edge), cleared only by an
+  RD_PTR write, and while it is set END = 1, READY = 0 and no fetch;
 * every fetch at the address of `Capture step`_'s formula for the pointer, and
   every entry entering the window equal to the word last written at that
   address (a shadow of the RAM's writes in the checker);
