@@ -424,8 +424,9 @@ STALE shows in END and READY from access edge X+2, one clock late like the
 table change of that step (which also cleared HELD at X+1), and END then
 reads 1 at every access until the next RD_PTR write lands, the
 access after a word-2 pop included. After an ARM written at access edge E
-(stepped at E+1), a pointer written at E-1 or earlier reads END = 1 from
-access edge E+3 on; one written at E+1 or later is not stale.
+(stepped at E+1), a pointer written at E-1 or earlier (or not written since
+reset) reads END = 1 from access edge E+3 on; one written at E+1 or later is
+not stale.
 
 Prefetch: whenever HELD = 0, END = 0 and W = 0 the window fetches entry INDEX
 of segment SEG. The one RAM port goes to the capture's write whenever the
