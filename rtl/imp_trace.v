@@ -95,6 +95,7 @@ module imp_trace #(
   wire [ SEG_MAX*IT_CNT_W-1:0] cp_tb_pre_valid;
   wire [ SEG_MAX*IT_CNT_W-1:0] cp_tb_post_done;
   wire [          SEG_MAX-1:0] cp_tb_touch;
+  wire [          SEG_MAX-1:0] cp_tb_clear;
 
   wire                         ro_rd_req;
   wire [               AW-1:0] ro_rd_addr;
@@ -229,6 +230,7 @@ module imp_trace #(
       .cp_tb_pre_valid_o  (cp_tb_pre_valid),
       .cp_tb_post_done_o  (cp_tb_post_done),
       .cp_tb_touch_o      (cp_tb_touch),
+      .cp_tb_clear_o      (cp_tb_clear),
       .cp_qual_o          (cp_qual)
   );
 
@@ -249,6 +251,7 @@ module imp_trace #(
       .cp_tb_pre_valid_i(cp_tb_pre_valid),
       .cp_tb_post_done_i(cp_tb_post_done),
       .cp_tb_touch_i    (cp_tb_touch),
+      .cp_tb_clear_i    (cp_tb_clear),
       .cp_wk_seg_log2_i (cp_wk_seg_log2),
       .ar_rd_grant_i    (ar_rd_grant),
       .ram_rdata_i      (ram_rdata),

@@ -45,14 +45,15 @@ module it_capture #(
     output wire                  cp_cfg_err_o,
     output wire                  cp_missed_o,
     output wire [           3:0] cp_wk_seg_log2_o,
-    // Segment table (fields read 0 while a segment is not closed), and the entries the
-    // previous step changed (a flop)
+    // Segment table (fields read 0 while a segment is not closed), the entries the
+    // previous step changed, and those it cleared by ARM or reopened (flops)
     output wire [   SEG_MAX-1:0] cp_tb_closed_o,
     output wire [   SEG_MAX-1:0] cp_tb_triggered_o,
     output wire [SEG_MAX*16-1:0] cp_tb_trig_off_o,
     output wire [SEG_MAX*16-1:0] cp_tb_pre_valid_o,
     output wire [SEG_MAX*16-1:0] cp_tb_post_done_o,
     output wire [   SEG_MAX-1:0] cp_tb_touch_o,
+    output wire [   SEG_MAX-1:0] cp_tb_clear_o,
     // Qualified slot, for the checkers
     output wire                  cp_qual_o
 );
@@ -103,6 +104,7 @@ module it_capture #(
   reg     [ SEG_MAX*IT_CNT_W-1:0] cp_tb_pre_valid_q;
   reg     [ SEG_MAX*IT_CNT_W-1:0] cp_tb_post_done_q;
   reg     [          SEG_MAX-1:0] cp_tb_touch_q;
+  reg     [          SEG_MAX-1:0] cp_tb_clear_q;
 
   // ---- configuration check of an ARM ----
   reg     [           IT_CNT_W:0] cp_cfg_len;
@@ -261,9 +263,13 @@ module it_capture #(
         if (!rst_ni) begin
           cp_tb_closed_q[gseg] <= 1'b0;
           cp_tb_touch_q[gseg]  <= 1'b0;
+          cp_tb_clear_q[gseg]  <= 1'b0;
         end else begin
           cp_tb_closed_q[gseg] <= cp_close_hit | (cp_tb_closed_q[gseg] & ~cp_arm_ok & ~cp_open_hit);
           cp_tb_touch_q[gseg] <= cp_close_hit | cp_open_hit | cp_arm_ok;
+          // The closed record is lost, even when the same step closes the segment
+          // again: a read pointer written before this step must not go on into it.
+          cp_tb_clear_q[gseg] <= cp_arm_ok | (cp_open_hit & cp_tb_closed_q[gseg]);
         end
       end
 
@@ -379,5 +385,6 @@ module it_capture #(
   assign cp_wk_seg_log2_o = cp_wk_seg_log2_q;
   assign cp_tb_closed_o   = cp_tb_closed_q;
   assign cp_tb_touch_o    = cp_tb_touch_q;
+  assign cp_tb_clear_o    = cp_tb_clear_q;
 
 endmodule

@@ -1,6 +1,7 @@
-// imp_trace readout: the read pointer (segment, index from the oldest entry), the END
-// check against the segment table, the RAM address of the entry, the one-entry window
-// with its word index, and a fetch that takes only clocks the capture leaves free.
+// imp_trace readout: the read pointer (segment, index from the oldest entry) and its
+// stale flag, the END check against the segment table, the RAM address of the entry,
+// the one-entry window with its word index, and a fetch that takes only clocks the
+// capture leaves free.
 module it_readout #(
     parameter integer SEG_MAX = 8,
     parameter integer TS_W    = 8,
@@ -14,13 +15,14 @@ module it_readout #(
     input  wire [           3:0] rg_ptr_seg_i,
     input  wire [          15:0] rg_ptr_index_i,
     input  wire                  rg_pop_i,
-    // Segment table, the entries the previous capture step changed, and the working
-    // segment count
+    // Segment table, the entries the previous capture step changed and those it cleared
+    // by ARM or reopened, and the working segment count
     input  wire [   SEG_MAX-1:0] cp_tb_closed_i,
     input  wire [SEG_MAX*16-1:0] cp_tb_trig_off_i,
     input  wire [SEG_MAX*16-1:0] cp_tb_pre_valid_i,
     input  wire [SEG_MAX*16-1:0] cp_tb_post_done_i,
     input  wire [   SEG_MAX-1:0] cp_tb_touch_i,
+    input  wire [   SEG_MAX-1:0] cp_tb_clear_i,
     input  wire [           3:0] cp_wk_seg_log2_i,
     // RAM port: the read enters the RAM input flops on this edge; RAM read data
     input  wire                  ar_rd_grant_i,
@@ -51,9 +53,15 @@ module it_readout #(
 
   reg     [IT_SEG_W-1:0] ro_seg_q;
   reg     [IT_CNT_W-1:0] ro_index_q;
+  // Binary as written: a one-hot recoding adds unreachable codes no branch was meant for.
+  (* fsm_encoding = "none" *)
   reg     [         1:0] ro_word_q;
   reg                    ro_held_q;
   reg                    ro_end_q;
+  // The pointer's segment was cleared or reopened since RD_PTR was written.
+  reg                    ro_stale_q;
+  // An RD_PTR write landed on the previous edge, the edge of the step a clear flag is of.
+  reg                    ro_ptr_wr_q;
   reg                    ro_addr_ok_q;
   reg     [      AW-1:0] ro_addr_q;
   // Read in the RAM input flops (v1) and in the RAM (v2), for the current pointer.
@@ -64,6 +72,7 @@ module it_readout #(
   // Table entry of the pointer's segment; segments at or above SEG_MAX are never closed.
   reg                    ro_closed_sel;
   reg                    ro_touch_sel;
+  reg                    ro_clear_sel;
   reg     [IT_CNT_W-1:0] ro_trig_off_sel;
   reg     [IT_CNT_W-1:0] ro_pre_valid_sel;
   reg     [IT_CNT_W-1:0] ro_post_done_sel;
@@ -79,6 +88,7 @@ module it_readout #(
   always @(*) begin
     ro_closed_sel    = 1'b0;
     ro_touch_sel     = 1'b0;
+    ro_clear_sel     = 1'b0;
     ro_trig_off_sel  = {IT_CNT_W{1'b0}};
     ro_pre_valid_sel = {IT_CNT_W{1'b0}};
     ro_post_done_sel = {IT_CNT_W{1'b0}};
@@ -86,6 +96,7 @@ module it_readout #(
       if (ro_seg_q == seg[IT_SEG_W-1:0]) begin
         ro_closed_sel    = cp_tb_closed_i[seg];
         ro_touch_sel     = cp_tb_touch_i[seg];
+        ro_clear_sel     = cp_tb_clear_i[seg];
         ro_trig_off_sel  = cp_tb_trig_off_i[seg*IT_CNT_W+:IT_CNT_W];
         ro_pre_valid_sel = cp_tb_pre_valid_i[seg*IT_CNT_W+:IT_CNT_W];
         ro_post_done_sel = cp_tb_post_done_i[seg*IT_CNT_W+:IT_CNT_W];
@@ -107,10 +118,19 @@ module it_readout #(
 
   wire ro_pop_last = rg_pop_i & (ro_word_q == IT_WORD_DATA);
   wire ro_ptr_change = rg_ptr_wr_i | ro_pop_last;
+  // A clear or reopen is also a change of the entry; both are flops of the previous
+  // step.
+  wire ro_table_chg = ro_touch_sel | ro_clear_sel;
   // A pointer change, or a change of the pointer's segment's table entry on the
   // previous edge, drops the held entry and a fetch in flight: their address came from
   // the table as it stood before.
-  wire ro_cancel = ro_ptr_change | ro_touch_sel;
+  wire ro_cancel = ro_ptr_change | ro_table_chg;
+  // A clear or reopen by the previous step makes a pointer written before that step
+  // stale: the segment no longer holds the capture window the pointer was written
+  // for, and when it closes again it holds another. Only an RD_PTR write clears it;
+  // a pop keeps it. Segments at or above SEG_MAX never close, so END is 1 there
+  // whatever the flag.
+  wire ro_stale_d = ~rg_ptr_wr_i & (ro_stale_q | (ro_clear_sel & ~ro_ptr_wr_q));
   wire ro_end_d = ~ro_closed_sel | ({1'b0, ro_index_q} >= ro_len_o);
 
   assign ro_ready_o = ro_held_q & ~ro_end_q;
@@ -118,7 +138,8 @@ module it_readout #(
   // window until the word-2 pop.
   // The address flop is loaded every clock from the pointer and the table as they
   // stood; it is not used on the clock after either changed.
-  assign ro_rd_req_o = ~ro_held_q & ~ro_end_q & ro_addr_ok_q & ~ro_touch_sel & ~ro_rd_v1_q &
+  // A stale pointer holds END, so it never fetches.
+  assign ro_rd_req_o = ~ro_held_q & ~ro_end_q & ro_addr_ok_q & ~ro_table_chg & ~ro_rd_v1_q &
       ~ro_rd_v2_q & (ro_word_q == IT_WORD_META);
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -128,6 +149,8 @@ module it_readout #(
       ro_word_q    <= IT_WORD_META;
       ro_held_q    <= 1'b0;
       ro_end_q     <= 1'b1;
+      ro_stale_q   <= 1'b0;
+      ro_ptr_wr_q  <= 1'b0;
       ro_addr_ok_q <= 1'b0;
       ro_rd_v1_q   <= 1'b0;
       ro_rd_v2_q   <= 1'b0;
@@ -146,7 +169,11 @@ module it_readout #(
           end
         endcase
       end
-      ro_end_q     <= ~ro_ptr_change & ro_end_d;
+      // END is not evaluated on the clock after a pointer change, unless the pointer
+      // is stale.
+      ro_end_q     <= ro_stale_d | (~ro_ptr_change & ro_end_d);
+      ro_stale_q   <= ro_stale_d;
+      ro_ptr_wr_q  <= rg_ptr_wr_i;
       ro_addr_ok_q <= ~ro_ptr_change;
       ro_rd_v1_q   <= ar_rd_grant_i & ~ro_cancel;
       ro_rd_v2_q   <= ro_rd_v1_q & ~ro_cancel;
