@@ -1,7 +1,8 @@
 // imp_trace capture checker: no valid qualified slot dropped while capturing, nothing
 // stored outside capture, each step's configuration and the working segment count
 // against a copy taken in each accepted ARM's step, and the open segment, its counts,
-// every write address and the segment table inside the geometry.
+// every write address and the segment table inside the geometry; the clear flags of
+// the read pointer's stale rule.
 module it_capture_chk #(
     parameter integer SEG_MAX = 8,
     parameter integer AW      = 11
@@ -39,7 +40,9 @@ module it_capture_chk #(
     input wire [   SEG_MAX-1:0] cp_tb_closed_q,
     input wire [SEG_MAX*AW-1:0] cp_tb_trig_off_q,
     input wire [SEG_MAX*16-1:0] cp_tb_pre_valid_q,
-    input wire [SEG_MAX*16-1:0] cp_tb_post_done_q
+    input wire [SEG_MAX*16-1:0] cp_tb_post_done_q,
+    input wire [   SEG_MAX-1:0] cp_tb_touch_q,
+    input wire [   SEG_MAX-1:0] cp_tb_clear_q
 );
   // The shared include declares every project constant; a checker uses only a few.
   /* verilator lint_off UNUSEDPARAM */
@@ -165,6 +168,21 @@ module it_capture_chk #(
   // No segment at or above the working count is ever closed.
   a_closed_in_range :
   assert property ((cp_tb_closed_q & ~((1 << (chk_wk_seg_mask + 1)) - 1)) == '0);
+
+  // Clear flags of the previous step: every entry after an accepted ARM's step; else
+  // only entries closed before the step (a reopen), each one a table change, and every
+  // closed entry that the step left not closed.
+  a_clear_after_arm :
+  assert property ($past(cp_arm_ok_q) |-> &cp_tb_clear_q);
+
+  a_clear_only_closed :
+  assert property (!$past(cp_arm_ok_q) |-> (cp_tb_clear_q & ~$past(cp_tb_closed_q)) == '0);
+
+  a_clear_is_touch :
+  assert property ((cp_tb_clear_q & ~cp_tb_touch_q) == '0);
+
+  a_reopen_cleared :
+  assert property (($past(cp_tb_closed_q) & ~cp_tb_closed_q & ~cp_tb_clear_q) == '0);
 
   // Every closed segment's record fits its geometry.
   genvar gseg;

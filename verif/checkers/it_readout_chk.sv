@@ -1,26 +1,31 @@
 // imp_trace readout checker: the READY rule, the word sequence of the data window, a
 // word-0 read without READY changing nothing, one fetch at a time, inside the pointer's
-// segment, and HELD set only by a fetch issued for the current pointer.
+// segment, HELD set only by a fetch issued for the current pointer, and the stale
+// pointer (set by a clear or reopen of its segment, cleared only by an RD_PTR write).
 module it_readout_chk #(
-    parameter integer AW = 11
+    parameter integer SEG_MAX = 8,
+    parameter integer AW      = 11
 ) (
-    input wire          clk_i,
-    input wire          rst_ni,
-    input wire          rg_ptr_wr_i,
-    input wire          rg_pop_i,
-    input wire [   3:0] cp_wk_seg_log2_i,
-    input wire          ar_rd_grant_i,
-    input wire          ro_rd_req_o,
-    input wire [AW-1:0] ro_rd_addr_o,
-    input wire          ro_ready_o,
-    input wire [  16:0] ro_len_o,
-    input wire [   3:0] ro_seg_q,
-    input wire [  15:0] ro_index_q,
-    input wire [   1:0] ro_word_q,
-    input wire          ro_held_q,
-    input wire          ro_rd_v1_q,
-    input wire          ro_rd_v2_q,
-    input wire          ro_closed_sel
+    input wire               clk_i,
+    input wire               rst_ni,
+    input wire               rg_ptr_wr_i,
+    input wire               rg_pop_i,
+    input wire [SEG_MAX-1:0] cp_tb_clear_i,
+    input wire [        3:0] cp_wk_seg_log2_i,
+    input wire               ar_rd_grant_i,
+    input wire               ro_rd_req_o,
+    input wire [     AW-1:0] ro_rd_addr_o,
+    input wire               ro_ready_o,
+    input wire [       16:0] ro_len_o,
+    input wire [        3:0] ro_seg_q,
+    input wire [       15:0] ro_index_q,
+    input wire [        1:0] ro_word_q,
+    input wire               ro_held_q,
+    input wire               ro_rd_v1_q,
+    input wire               ro_rd_v2_q,
+    input wire               ro_closed_sel,
+    input wire               ro_end_q,
+    input wire               ro_stale_q
 );
   // The shared include declares every project constant; a checker uses only a few.
   /* verilator lint_off UNUSEDPARAM */
@@ -66,6 +71,48 @@ module it_readout_chk #(
       chk_stale_v2_q <= chk_stale_v1_q || chk_ptr_change;
     end
   end
+
+  // Stale pointer, from the capture's clear flags (of the step on the previous edge) and
+  // the pointer writes: a clear or reopen of SEG sets it unless RD_PTR was written on
+  // that step's edge or is written on this one; only an RD_PTR write clears it. A
+  // segment at or above SEG_MAX has no clear flag (it never closes, so END holds).
+  wire chk_clear_sel = (int'(ro_seg_q) < SEG_MAX) && cp_tb_clear_i[ro_seg_q];
+  reg  chk_ptr_wr_q;
+  reg  chk_stale_q;
+  wire chk_stale_set = chk_clear_sel && !chk_ptr_wr_q && !rg_ptr_wr_i;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_ptr_wr_q <= 1'b0;
+      chk_stale_q  <= 1'b0;
+    end else begin
+      chk_ptr_wr_q <= rg_ptr_wr_i;
+      chk_stale_q  <= !rg_ptr_wr_i && (chk_stale_q || chk_stale_set);
+    end
+  end
+
+  a_stale_set_by_clear :
+  assert property (chk_stale_set |=> ro_stale_q);
+
+  a_stale_kept_until_ptr_write :
+  assert property (ro_stale_q && !rg_ptr_wr_i |=> ro_stale_q);
+
+  a_stale_cleared_by_ptr_write :
+  assert property (rg_ptr_wr_i |=> !ro_stale_q);
+
+  a_stale_only_by_clear :
+  assert property (!ro_stale_q && !chk_stale_set |=> !ro_stale_q);
+
+  a_stale_matches_shadow :
+  assert property (ro_stale_q == chk_stale_q);
+
+  // While stale: END, no READY, nothing held and no fetch asked, granted or in flight.
+  a_stale_end :
+  assert property (chk_stale_q |-> ro_end_q && !ro_ready_o);
+
+  a_stale_no_fetch :
+  assert property (chk_stale_q |-> !ro_rd_req_o && !ar_rd_grant_i && !ro_rd_v1_q && !ro_rd_v2_q &&
+      !ro_held_q);
 
   // READY: an entry is held, and its segment was closed with INDEX < LEN on the clock
   // before (READY follows the table one clock late).
@@ -132,4 +179,7 @@ module it_readout_chk #(
 
 endmodule
 
-bind it_readout it_readout_chk #(.AW(AW)) u_it_readout_chk (.*);
+bind it_readout it_readout_chk #(
+    .SEG_MAX(SEG_MAX),
+    .AW     (AW)
+) u_it_readout_chk (.*);
