@@ -608,7 +608,9 @@ Bound checkers (verif/checkers, their own file list), run in every test:
   sequence 0, 1, 2 with INDEX + 1; one fetch at a time; HELD is set only by a
   fetch issued for the current pointer; STALE set by a clear or reopen of
   segment SEG (not on or after an RD_PTR write's edge), cleared only by an
-  RD_PTR write, and while it is set END = 1, READY = 0 and no fetch;
+  RD_PTR write, and while it is set END = 1, READY = 0 and no fetch; the
+  capture's clear flags set for every segment after an accepted ARM and
+  otherwise only for a segment closed before the step;
 * every fetch at the address of `Capture step`_'s formula for the pointer, and
   every entry entering the window equal to the word last written at that
   address (a shadow of the RAM's writes in the checker);
