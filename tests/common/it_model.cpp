@@ -77,7 +77,10 @@ bool Model::qualifies(const St& o) const {
 }
 
 void Model::open_seg(int seg) {
-  if (s_.table[seg].closed) ++cover_[kCovRingWrap];
+  if (s_.table[seg].closed) {
+    ++cover_[kCovRingWrap];
+    s_.clear[seg] = true;  // a reopen
+  }
   s_.cur = seg;
   s_.table[seg] = SegInfo{};
   s_.off = 0;
@@ -131,6 +134,7 @@ void Model::capture(const St& o, bool& stored, bool& cfg_err_ev, bool& missed_ev
         if (o.pre == 0) ++cover_[kCovPreZero];
         if (o.pre + o.post == uint32_t(cfg_.depth >> k)) ++cover_[kCovPrePostEqLen];
         for (auto& t : n.table) t = SegInfo{};
+        for (bool& c : n.clear) c = true;  // the table's clear reaches every segment
         n.wk_seg_log2 = k;
         n.wk_ring = ring;
         n.wk_pre = o.pre;
@@ -309,8 +313,10 @@ uint32_t Model::step(const Inputs& in) {
   const uint32_t addr = in.reg_addr & 0xFFu;
   const bool wr = in.reg_valid && in.reg_write;
 
-  // Capture step of the slot sampled at the previous edge.
+  // Capture step of the slot sampled at the previous edge; it sets the clear flags of
+  // the segments it clears or reopens.
   bool stored = false, cfg_err_ev = false, missed_ev = false;
+  for (bool& c : s_.clear) c = false;
   capture(o, stored, cfg_err_ev, missed_ev);
   stored_last_ = stored;
 
@@ -363,10 +369,14 @@ uint32_t Model::step(const Inputs& in) {
 // input flops on this edge.
 void Model::readout(const St& o, const Inputs& in, bool stored) {
   const bool touched = o.touch[o.ptr_seg & 15];
+  // The previous step cleared or reopened the pointer's segment: the pointer turns stale,
+  // unless RD_PTR was written on that step's own edge (a pointer written then or later
+  // is not made stale by that step).
+  const bool cleared = o.clear[o.ptr_seg & 15] && !o.ptr_wr_last;
   bool held = o.held;
   s_.fetch2 = o.fetch1;
   s_.fetch1 = Pending{};
-  if (touched) {
+  if (touched || cleared) {
     if (o.held && o.wk_ring && !seg_closed(o, o.ptr_seg)) ++cover_[kCovReadReopened];
     held = false;
     s_.fetch2 = Pending{};
@@ -378,7 +388,8 @@ void Model::readout(const St& o, const Inputs& in, bool stored) {
   bool in_flight = (o.fetch1.valid && o.fetch1.gen == o.gen) ||
                    (o.fetch2.valid && o.fetch2.gen == o.gen);
   fetch_issued_ = false;
-  if (!o.held && o.word == 0 && o.end_valid && !o.end_q && !stored && !in_flight && !touched) {
+  if (!o.held && o.word == 0 && o.end_valid && !o.end_q && !stored && !in_flight && !touched &&
+      !cleared && !o.stale) {
     fetch_issued_ = true;
     fetch_addr_ = entry_addr(o, o.ptr_seg, o.ptr_index);
     s_.fetch1.valid = true;
@@ -411,11 +422,22 @@ void Model::readout(const St& o, const Inputs& in, bool stored) {
   }
   s_.held = held;
   s_.word = word;
+  // Sticky: set by a clear or reopen of the pointer's segment, cleared only by an RD_PTR
+  // write (a word-2 pop keeps it); while it is set END reads 1, also on the access after
+  // a pop.
+  const bool ptr_write = in.reg_valid && in.reg_write && (in.reg_addr & 0xFFu) == reg::kRdPtr;
+  s_.stale = !ptr_write && (o.stale || cleared);
+  s_.ptr_wr_last = ptr_write;
   if (ptr_change) {
-    s_.end_valid = false;
-    s_.end_q = false;
     ++s_.gen;
     ptr_change_edge_ = edges_;
+  }
+  if (s_.stale) {
+    s_.end_valid = true;
+    s_.end_q = true;
+  } else if (ptr_change) {
+    s_.end_valid = false;
+    s_.end_q = false;
   } else {
     s_.end_valid = true;
     s_.end_q = end_of(o);
@@ -431,11 +453,12 @@ void Model::readout(const St& o, const Inputs& in, bool stored) {
 
 }
 
-uint32_t Model::step_readout(const SegInfo* table, const bool* touch, int seg_log2, bool write_now,
-                             const Inputs& access) {
+uint32_t Model::step_readout(const SegInfo* table, const bool* touch, const bool* cleared,
+                             int seg_log2, bool write_now, const Inputs& access) {
   for (int seg = 0; seg < 16; ++seg) {
     s_.table[seg] = seg < cfg_.seg_max ? table[seg] : SegInfo{};
     s_.touch[seg] = seg < cfg_.seg_max && touch[seg];
+    s_.clear[seg] = seg < cfg_.seg_max && cleared[seg];
   }
   s_.wk_seg_log2 = seg_log2;
   const St o = s_;
@@ -449,9 +472,9 @@ std::string Model::debug() const {
   char text[256];
   std::snprintf(text, sizeof text,
                 "state %d cur %d off %u pre %u post %u dist %u%s | ptr %d:%u held %d word %d "
-                "end %d/%d fetch %d%d stored %d closed %d%d%d%d",
+                "end %d/%d stale %d fetch %d%d stored %d closed %d%d%d%d",
                 s_.state, s_.cur, s_.off, s_.pre_cnt, s_.post_cnt, s_.dist, s_.dist_gap ? "g" : "",
-                s_.ptr_seg, s_.ptr_index, s_.held, s_.word, s_.end_valid, s_.end_q,
+                s_.ptr_seg, s_.ptr_index, s_.held, s_.word, s_.end_valid, s_.end_q, s_.stale,
                 s_.fetch1.valid, s_.fetch2.valid, stored_last_, s_.table[0].closed,
                 s_.table[1].closed, s_.table[2].closed, s_.table[3].closed);
   return text;

@@ -112,6 +112,7 @@ class Model {
   bool cfg_err() const { return s_.cfg_err; }
   bool ready() const { return s_.held && !s_.end_q; }
   bool end() const { return s_.end_q; }
+  bool stale() const { return s_.stale; }  // the pointer stale state ("Readout")
   bool fetch_in_flight() const { return s_.fetch1.valid || s_.fetch2.valid; }
   uint32_t ts_max() const { return (1u << cfg_.ts_w) - 1u; }
   // The entries the specification says segment s holds, oldest first: from the RAM at
@@ -127,11 +128,12 @@ class Model {
   std::string debug() const;  // one line of the state, for traces
 
   // The readout alone ("Units", it_readout): one edge with the table, the previous
-  // step's touch flags and the working segment count given as they stand before the
-  // edge, `write_now` a capture write entering the RAM input flops on this edge, and
-  // the register access. Returns the read data as step() does.
-  uint32_t step_readout(const SegInfo* table, const bool* touch, int seg_log2, bool write_now,
-                        const Inputs& access);
+  // step's touch flags, its clear flags (the step cleared or reopened that segment) and
+  // the working segment count given as they stand before the edge, `write_now` a capture
+  // write entering the RAM input flops on this edge, and the register access. Returns
+  // the read data as step() does.
+  uint32_t step_readout(const SegInfo* table, const bool* touch, const bool* cleared,
+                        int seg_log2, bool write_now, const Inputs& access);
   // Rising edge of each trigger source at the slot now in the sample stage (bit 0 BREAK,
   // 3:1 WP0..WP2, 4 PIN), and the sampled slot's valid ("Trigger", "Bus sample").
   uint32_t source_edges() const { return s_.src_now & ~s_.src_prev & 0x1Fu; }
@@ -182,6 +184,14 @@ class Model {
     // Per segment: the previous step changed its table entry (an ARM's clear, an open,
     // a close); clears HELD and drops a fetch in flight, and delays the next fetch.
     bool touch[16] = {};
+    // Per segment: the previous step cleared it (an accepted ARM clears every segment) or
+    // reopened it (RING: a closed segment opened again). For the pointer's segment this
+    // sets the sticky pointer stale state, which only an RD_PTR write clears; while it is
+    // set END = 1 and nothing is fetched, so that no entry of a later capture window is
+    // read through a pointer set for an earlier one.
+    bool clear[16] = {};
+    bool stale = false;
+    bool ptr_wr_last = false;  // an RD_PTR write landed on the last edge
     uint64_t gen = 0;
     Entry window;
     // A and D of the entry whose word 0 was read: words 1 and 2 return these even if

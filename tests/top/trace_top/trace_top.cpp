@@ -1,9 +1,10 @@
 // imp_trace alone through its register port, against the reference model: every access
 // compared on its edge, every closed segment read back whole through the data window
 // and compared entry by entry. +mode selects random capture over every segment count or
-// one directed case of the specification's "Errors and corners" table.
+// one directed case of the specification's "Errors and corners" table and "Readout".
 #include <algorithm>
 #include <cstdio>
+#include <set>
 #include <string>
 
 #include "Vimp_trace.h"
@@ -45,6 +46,45 @@ struct Test {
         b.idle(b.rng.range(1, 20));
     }
     return b.alive();
+  }
+  // Every read of RD_DATA until the next RD_PTR write returns END alone (READY = 0): the
+  // pointer is stale ("Readout"). The reads are spread out with idle clocks; the
+  // pointer does not move and STATUS shows RD_END without RD_READY.
+  void expect_stale(int reads, const char* what) {
+    uint32_t ptr = b.read(kRdPtr);
+    for (int i = 0; i < reads && b.alive(); ++i) {
+      uint32_t w0 = b.read(kRdData);
+      IW_CHECK(b.chk, w0 == kRdEnd, "%s: read %d of RD_DATA 0x%08X, expected END alone", what, i,
+               w0);
+      b.idle(b.rng.range(0, i == reads / 2 ? 300 : 20));
+    }
+    uint32_t st = b.status();
+    IW_CHECK(b.chk, (st & (kStRdEnd | kStRdReady)) == kStRdEnd,
+             "%s: STATUS 0x%08X, expected RD_END without RD_READY", what, st);
+    IW_CHECK(b.chk, b.read(kRdPtr) == ptr, "%s: the reads moved the pointer", what);
+  }
+  // Clocks until cond() holds, at most `limit`; the bus and triggers run as set.
+  bool idle_until(const std::function<bool()>& cond, uint64_t limit, const char* what) {
+    for (uint64_t i = 0; b.alive() && !cond(); ++i) {
+      if (i >= limit) {
+        b.chk.fail("timed out after %llu clocks waiting for %s", (unsigned long long)limit, what);
+        return false;
+      }
+      b.idle(1);
+    }
+    return b.alive();
+  }
+  // Reads word 0 of RD_DATA until READY or END; returns it.
+  uint32_t poll_word0(uint64_t limit, const char* what) {
+    for (uint64_t i = 0; b.alive(); ++i) {
+      uint32_t w0 = b.read(kRdData);
+      if (w0 & (kRdReady | kRdEnd)) return w0;
+      if (i >= limit) {
+        b.chk.fail("%s: READY and END still 0 after %llu reads", what, (unsigned long long)limit);
+        return w0;
+      }
+    }
+    return 0;
   }
   void read_all_closed() {
     for (int s = 0; s < IT_SEG_MAX; ++s)
@@ -601,6 +641,307 @@ void arm_during_fetch(Test& t) {
   t.read_all_closed();
 }
 
+// A read paused inside a closed segment, then, with capture going on, the segment
+// reopened (RING, +variant=trig) or the table cleared (+variant=arm: an ARM and a new
+// run) and closed again with new entries. The pointer is stale: END = 1 and READY = 0 on
+// every read until RD_PTR is written again ("Readout"), so that no entry of the new
+// window is read as the continuation of the old one; after a new RD_PTR write the new
+// entries read normally. Two segments, RING, PRE 0, POST 3, qualifier ALL.
+void reopen_read(Test& t) {
+  Bench& b = t.b;
+  const std::string variant = b.args.str("variant", "trig");
+  const bool arm = variant == "arm";
+  Bench::Setup s;
+  s.seg_log2 = 1;
+  s.ring = true;
+  s.pre = 0;
+  s.post = 3;
+  t.trig.enabled = false;
+  t.bus.every_clock = true;
+  t.bus.seq_data = true;
+  t.bus.hold_idle = true;
+  b.configure(s);
+  t.bus.hold_idle = false;
+  b.command(kCtlArm);
+  b.command(kCtlTrig);
+  t.idle_until([&] { return b.model.seg(0).closed; }, 100, "segment 0 to close");
+  t.bus.hold_idle = true;
+  b.idle(3);
+  const std::vector<it::Entry> old = b.model.seg_entries_log(0);
+  IW_CHECK(b.chk, old.size() == 3, "segment 0 closed with %zu entries, expected 3", old.size());
+  // Entry 0 through the window.
+  b.write(kRdPtr, rd_ptr(0, 0));
+  uint32_t w0 = t.poll_word0(100, "entry 0");
+  uint32_t a = b.read(kRdData), d = b.read(kRdData);
+  IW_CHECK(b.chk, (w0 & kRdReady) && !old.empty() && a == old[0].addr && d == old[0].data,
+           "entry 0: word 0 0x%08X A 0x%08X D 0x%08X", w0, a, d);
+  // Capture again: TRIG closes segment 1 and reopens segment 0, or ARM starts a new run.
+  t.bus.hold_idle = false;
+  b.command(arm ? kCtlArm : kCtlTrig);
+  b.idle(10);
+  IW_CHECK(b.chk, !b.model.seg(0).closed && b.model.seg(1).closed == !arm,
+           "after the %s: segment 0 closed %d, segment 1 closed %d", arm ? "ARM" : "TRIG",
+           b.model.seg(0).closed, b.model.seg(1).closed);
+  b.command(kCtlTrig);
+  b.idle(10);
+  t.bus.hold_idle = true;
+  b.idle(10);
+  const std::vector<it::Entry> fresh = b.model.seg_entries_log(0);
+  IW_CHECK(b.chk, b.model.seg(0).closed && fresh.size() == 3 && old.size() == 3 &&
+                      ((fresh[0].data - old[2].data) & 0xFFFFu) > 3,
+           "segment 0 not closed again with 3 entries of a later window");
+  t.expect_stale(12, arm ? "table cleared by ARM, segment 0 closed again"
+                         : "segment 0 reopened and closed again");
+  IW_CHECK(b.chk, b.read(kRdPtr) == rd_ptr(0, 1), "RD_PTR 0x%08X, expected (0, 1)",
+           b.read(kRdPtr));
+  // A new pointer: the new window's entries.
+  auto got = b.read_segment(0);
+  IW_CHECK(b.chk, got == fresh, "the new segment 0 read %zu entries, not the 3 new ones",
+           got.size());
+  b.command(kCtlStop);
+}
+
+// A read cut between words: word 0 of entry 0 read, then segment 0 reopened (RING). Words
+// 1 and 2 still return that entry's A and D from the window ("Errors and corners"); the
+// word-2 pop moves INDEX but keeps the pointer stale, so every read after it (the next
+// access included) returns END alone, before and after segment 0 closes again.
+void reopen_partial(Test& t) {
+  Bench& b = t.b;
+  Bench::Setup s;
+  s.seg_log2 = 1;
+  s.ring = true;
+  s.pre = 0;
+  s.post = 3;
+  t.trig.enabled = false;
+  t.bus.every_clock = true;
+  t.bus.hold_idle = true;
+  b.configure(s);
+  t.bus.hold_idle = false;
+  b.command(kCtlArm);
+  b.command(kCtlTrig);
+  t.idle_until([&] { return b.model.seg(0).closed; }, 100, "segment 0 to close");
+  t.bus.hold_idle = true;
+  b.idle(3);
+  const std::vector<it::Entry> old = b.model.seg_entries_log(0);
+  b.write(kRdPtr, rd_ptr(0, 0));
+  uint32_t w0 = t.poll_word0(100, "entry 0");
+  IW_CHECK(b.chk, (w0 & kRdReady) != 0, "entry 0 word 0 0x%08X without READY", w0);
+  t.bus.hold_idle = false;
+  b.command(kCtlTrig);
+  t.idle_until([&] { return !b.model.seg(0).closed; }, 100, "segment 0 to reopen");
+  b.idle(4);
+  uint32_t a = b.read(kRdData), d = b.read(kRdData);
+  IW_CHECK(b.chk, !old.empty() && a == old[0].addr && d == old[0].data,
+           "words 1 and 2 after the reopen: A 0x%08X D 0x%08X, expected entry 0's", a, d);
+  uint32_t next = b.read(kRdData);  // the access right after the pop
+  IW_CHECK(b.chk, next == kRdEnd, "the read after the pop: 0x%08X, expected END alone", next);
+  t.expect_stale(6, "segment 0 reopened during a read");
+  b.command(kCtlTrig);
+  b.idle(10);
+  t.bus.hold_idle = true;
+  b.idle(10);
+  IW_CHECK(b.chk, b.model.seg(0).closed, "segment 0 not closed again");
+  t.expect_stale(6, "segment 0 reopened during a read and closed again");
+  IW_CHECK(b.chk, b.read(kRdPtr) == rd_ptr(0, 1), "RD_PTR after the pop, expected (0, 1)");
+  b.read_segment(0);
+  b.command(kCtlStop);
+}
+
+// A pointer written to an open segment: when that segment closes the fetch starts by
+// itself; but when an ARM clears the table after the pointer was written (the pointer to
+// the open segment, or to a segment never closed), the pointer is stale and the segment
+// closing in the new run reads END until RD_PTR is written again.
+void arm_ptr_open(Test& t) {
+  Bench& b = t.b;
+  Bench::Setup s;
+  s.seg_log2 = 2;
+  s.pre = 4;
+  s.post = 4;
+  t.trig.enabled = false;
+  t.bus.density = 0.8;
+  t.bus.p_long_gap = 0;
+  b.configure(s);
+  b.command(kCtlArm);
+  b.idle(20);
+  // Control: no clear after the pointer write, so the fetch starts by itself.
+  b.write(kRdPtr, rd_ptr(0, 0));
+  b.idle(3);
+  IW_CHECK(b.chk, b.read(kRdData) == kRdEnd, "open segment 0: END expected");
+  b.command(kCtlTrig);
+  t.idle_until([&] { return b.model.seg(0).closed; }, 20000, "segment 0 to close");
+  // END follows the close one clock late; then READY once the fetch is served.
+  uint32_t w0 = 0;
+  for (int i = 0; i < 20000 && b.alive() && !(w0 & kRdReady); ++i) w0 = b.read(kRdData);
+  IW_CHECK(b.chk, (w0 & kRdReady) != 0, "pointer to the open segment 0: no READY once it closed");
+  // Pointer to the open segment 1, then ARM: segment 1 closing in the new run is not read.
+  b.write(kRdPtr, rd_ptr(1, 0));
+  b.idle(3);
+  b.command(kCtlArm);
+  b.idle(20);
+  b.command(kCtlTrig);
+  t.idle_until([&] { return b.model.seg(0).closed; }, 20000, "segment 0 to close");
+  b.idle(20);
+  b.command(kCtlTrig);
+  t.idle_until([&] { return b.model.seg(1).closed; }, 20000, "segment 1 to close");
+  t.expect_stale(8, "pointer to the open segment 1, then ARM");
+  // Pointer to segment 3, never closed in this run, then ARM: the same.
+  b.write(kRdPtr, rd_ptr(3, 0));
+  b.idle(3);
+  b.command(kCtlArm);
+  for (int seg = 0; seg < 4 && b.alive(); ++seg) {
+    b.idle(20);
+    b.command(kCtlTrig);
+    t.idle_until([&] { return b.model.seg(seg).closed; }, 20000, "a segment to close");
+  }
+  t.expect_stale(8, "pointer to segment 3 never closed, then ARM");
+  b.read_segment(3);
+  b.read_segment(1);
+  // The ARM's step edge: RD_PTR landing on the clock before the ARM is made stale by its
+  // step; RD_PTR landing on the step's own edge (the clock after the ARM) is not, and its
+  // fetch starts by itself once segment 0 closes.
+  b.write(kRdPtr, rd_ptr(0, 0));
+  b.command(kCtlArm);
+  b.idle(20);
+  b.command(kCtlTrig);
+  t.idle_until([&] { return b.model.seg(0).closed; }, 20000, "segment 0 to close");
+  t.expect_stale(4, "RD_PTR on the clock before the ARM");
+  b.command(kCtlArm);
+  b.write(kRdPtr, rd_ptr(0, 0));
+  b.idle(20);
+  b.command(kCtlTrig);
+  t.idle_until([&] { return b.model.seg(0).closed; }, 20000, "segment 0 to close");
+  w0 = 0;
+  for (int i = 0; i < 20000 && b.alive() && !(w0 & kRdReady); ++i) w0 = b.read(kRdData);
+  IW_CHECK(b.chk, (w0 & kRdReady) != 0,
+           "RD_PTR on the ARM's step edge: no READY once segment 0 closed");
+  b.command(kCtlStop);
+}
+
+// Reopen and close timing swept across the read's state: two segments in RING, POST 1 to
+// 3, the post slots of the reopening close every 1 to 3 clocks, the re-closing TRIG 0 to
+// 8 clocks after the reopen, and the read at the reopen with a fetch in flight (RD_PTR
+// written 0 to 4 clocks before the reopening TRIG), an entry held, word 0 read, or one
+// entry read whole. The host reads RD_DATA on random clocks through it all: from the
+// access edge two after the reopen every word-0 read must be END alone until RD_PTR is
+// written; then the new entries read normally.
+void reopen_sweep(Test& t) {
+  Bench& b = t.b;
+  std::set<uint64_t> slots;  // sample edges of the valid slots
+  uint32_t seq = 0;
+  b.bus_gen = [&](it::Inputs& in) {
+    in.addr = uint32_t(b.rng.bits(32));
+    in.data = uint32_t(b.rng.bits(32));
+    in.ctrl = uint32_t(b.rng.bits(5));
+    in.bus_valid = slots.count(b.cycle() + 1) != 0;
+    if (in.bus_valid) in.data = (in.data & 0xFFFF0000u) | (seq++ & 0xFFFFu);
+  };
+  t.trig.enabled = false;
+  auto fill = [&](uint64_t from, uint32_t n, uint64_t spacing) {
+    for (uint32_t k = 0; k < n; ++k) slots.insert(from + k * spacing);
+  };
+  uint64_t rounds = 0, fetch_at_reopen = 0, close_within_2 = 0, both = 0, end_reads = 0;
+  uint64_t reopen_edge = 0;
+  bool checking = false;
+  // One host clock: a read of RD_DATA on about half of the clocks, else idle; a word-0
+  // read landing two or more edges after the reopen must be END alone.
+  auto host_clock = [&] {
+    if (!b.rng.chance(0.5)) {
+      b.idle(1);
+      return;
+    }
+    bool word0 = b.model.word() == 0;
+    uint32_t v = b.read(kRdData);
+    if (checking && word0 && b.cycle() >= reopen_edge + 2) {
+      ++end_reads;
+      IW_CHECK(b.chk, v == kRdEnd, "round %llu: word 0 0x%08X at edge %llu (reopen at %llu), "
+               "expected END alone", (unsigned long long)rounds, v, (unsigned long long)b.cycle(),
+               (unsigned long long)reopen_edge);
+    }
+  };
+  for (uint32_t post = 1; post <= 3; ++post)
+    for (uint64_t spacing = 1; spacing <= 3; ++spacing)
+      for (uint64_t gap : {0, 1, 2, 4, 8})
+        for (int read_state = 0; read_state < 4; ++read_state)
+          for (uint64_t lead = 0; lead < (read_state == 0 ? 5u : 1u) && b.alive(); ++lead) {
+            ++rounds;
+            checking = false;
+            slots.clear();
+            Bench::Setup s;
+            s.seg_log2 = 1;
+            s.ring = true;
+            s.pre = 0;
+            s.post = post;
+            b.configure(s);
+            b.command(kCtlArm);
+            uint64_t e = b.cycle() + 1;
+            fill(e, post, 1);
+            b.command(kCtlTrig);
+            t.idle_until([&] { return b.model.seg(0).closed; }, 50, "segment 0 to close");
+            b.idle(3);
+            const std::vector<it::Entry> old = b.model.seg_entries_log(0);
+            b.write(kRdPtr, rd_ptr(0, 0));
+            if (read_state == 0) {
+              b.idle(lead);
+            } else if (read_state == 1) {
+              t.idle_until([&] { return b.model.ready(); }, 50, "an entry held");
+            } else {
+              t.poll_word0(50, "entry 0");
+              if (read_state == 3) {
+                b.read(kRdData);
+                b.read(kRdData);
+                b.idle(6);
+              }
+            }
+            // TRIG: segment 1's post slots, its close and segment 0's reopen at edge X.
+            uint64_t e0 = b.cycle() + 1;
+            fill(e0, post, spacing);
+            reopen_edge = e0 + (post - 1) * spacing + 1;
+            b.command(kCtlTrig);
+            // The re-closing TRIG lands at X + gap (on X itself with gap 0); segment 0
+            // closes after its post slots.
+            const uint64_t trig_edge = reopen_edge + gap;
+            uint64_t close_edge = 0;
+            bool in_flight = false;
+            while (b.alive() && (close_edge == 0 || b.cycle() < close_edge + 12)) {
+              if (b.cycle() + 1 == trig_edge) {
+                fill(trig_edge, post, spacing);
+                close_edge = trig_edge + (post - 1) * spacing + 1;
+                b.command(kCtlTrig);
+              } else {
+                host_clock();
+              }
+              if (b.cycle() == reopen_edge) {
+                IW_CHECK(b.chk, !b.model.seg(0).closed && b.model.seg(1).closed,
+                         "round %llu: segment 0 not reopened at edge %llu",
+                         (unsigned long long)rounds, (unsigned long long)reopen_edge);
+                checking = true;
+                in_flight = b.model.fetch_in_flight();
+              }
+            }
+            IW_CHECK(b.chk, b.model.seg(0).closed && b.model.seg(0).len() == post,
+                     "round %llu: segment 0 not closed again with %u entries",
+                     (unsigned long long)rounds, post);
+            if (in_flight) ++fetch_at_reopen;
+            if (close_edge - reopen_edge <= 2) ++close_within_2;
+            if (in_flight && close_edge - reopen_edge <= 2) ++both;
+            checking = false;
+            t.expect_stale(2, "segment 0 reopened and closed again");
+            const std::vector<it::Entry> fresh = b.model.seg_entries_log(0);
+            auto got = b.read_segment(0);
+            IW_CHECK(b.chk, got == fresh && !got.empty() && !old.empty() &&
+                                got[0].data != old[0].data,
+                     "round %llu: the new segment 0 read %zu entries", (unsigned long long)rounds,
+                     got.size());
+          }
+  std::printf("MEASURE reopen_rounds=%llu fetch_in_flight_at_reopen=%llu "
+              "closed_again_within_2=%llu both=%llu stale_end_reads=%llu\n",
+              (unsigned long long)rounds, (unsigned long long)fetch_at_reopen,
+              (unsigned long long)close_within_2, (unsigned long long)both,
+              (unsigned long long)end_reads);
+  IW_CHECK(b.chk, both > 0 && end_reads > rounds,
+           "the sweep did not reach a reopen and close within two clocks with a fetch in flight");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -616,6 +957,10 @@ int main(int argc, char** argv) {
   else if (mode == "reset") reset_in_operation(t);
   else if (mode == "read_during_capture") read_during_capture(t);
   else if (mode == "arm_during_fetch") arm_during_fetch(t);
+  else if (mode == "reopen_read") reopen_read(t);
+  else if (mode == "reopen_partial") reopen_partial(t);
+  else if (mode == "arm_ptr_open") arm_ptr_open(t);
+  else if (mode == "reopen_sweep") reopen_sweep(t);
   else t.b.chk.fail("unknown mode '%s'", mode.c_str());
   return t.b.finish();
 }
