@@ -1,8 +1,9 @@
 // Bench pieces for imp_trace alone: clock, bus, trigger and register drivers, and a
 // scoreboard stepping the reference model on every edge and comparing reg_rdata_o with
-// it before each (every read, and 0 when no read); host routines read a segment through
-// the data window ("Readout"). The includer defines IT_DEPTH, IT_SEG_MAX and IT_TS_W as
-// built and includes its Verilated top first.
+// it before each (the read of the addressed register on every clock: reads, writes and
+// idle clocks, which present a random address with reg_valid_i = 0); host routines read
+// a segment through the data window ("Readout"). The includer defines IT_DEPTH,
+// IT_SEG_MAX and IT_TS_W as built and includes its Verilated top first.
 #pragma once
 
 #include <verilated.h>
@@ -29,6 +30,7 @@ class Bench {
         chk(name),
         wd(chk, args.num("max_cycles", 3000000)),
         model(it::Config{IT_DEPTH, IT_SEG_MAX, IT_TS_W}),
+        idle_rng_(args.num("seed", 1) ^ 0x9E3779B97F4A7C15ull),
         ctx_(new VerilatedContext) {
     ctx_->commandArgs(argc, argv);
     ctx_->fatalOnError(false);
@@ -78,11 +80,14 @@ class Bench {
     uint32_t rdata = top_->reg_rdata_o;
     bool functional = rst_n_ && release_edges_ >= 2;
     if (functional) {
-      uint32_t want = model.read_value(valid, write, addr);
+      // reg_rdata_o is the addressed register's read whatever reg_valid_i and reg_write_i
+      // ("Register port"); only the side effect needs a read.
+      uint32_t want = model.read_value(addr);
       if (rdata != want) {
-        chk.fail("cycle %llu: %s 0x%02X returned 0x%08X, model 0x%08X",
-                 (unsigned long long)cyc_, valid && !write ? "read" : "no read, reg_rdata_o",
-                 addr & 0xFFu, rdata, want);
+        chk.fail("cycle %llu: %s 0x%02X: reg_rdata_o 0x%08X, model 0x%08X",
+                 (unsigned long long)cyc_,
+                 !valid ? "no access at" : write ? "write of" : "read of", addr & 0xFFu, rdata,
+                 want);
         if (++mismatches_ > 200) stopped_ = true;
       } else {
         chk.count_check();
@@ -115,8 +120,22 @@ class Bench {
   }
   uint32_t read(uint32_t addr) { return clock(true, false, addr, 0); }
   void write(uint32_t addr, uint32_t data) { clock(true, true, addr, data); }
+  // Clocks with no access: reg_valid_i = 0 with a random address, write bit and data
+  // (from a generator of their own, so that the stimulus of a seed is unchanged), each
+  // clock's reg_rdata_o compared with the model's read of that address.
   void idle(uint64_t n) {
-    for (uint64_t i = 0; i < n && alive(); ++i) clock(false, false, 0, 0);
+    for (uint64_t i = 0; i < n && alive(); ++i) {
+      static const uint32_t kMap[] = {it::reg::kControl, it::reg::kConfig, it::reg::kStatus,
+                                      it::reg::kPre,     it::reg::kPost,   it::reg::kTrigSel,
+                                      it::reg::kQualCtrl, it::reg::kQualAddr,
+                                      it::reg::kQualAddrMask, it::reg::kId, it::reg::kRdPtr,
+                                      it::reg::kRdData};
+      uint64_t r = idle_rng_.range(0, 99);
+      uint32_t addr = r < 60   ? kMap[idle_rng_.range(0, sizeof kMap / sizeof kMap[0] - 1)]
+                      : r < 85 ? it::reg::kSegBase + uint32_t(idle_rng_.range(0, 31))
+                               : uint32_t(idle_rng_.bits(8));
+      clock(false, idle_rng_.chance(0.5), addr, uint32_t(idle_rng_.bits(32)));
+    }
   }
   // rst_ni changes between edges, asynchronously to the access.
   void set_reset(bool level) {
@@ -266,6 +285,7 @@ class Bench {
     top_->reg_wdata_i = in.reg_wdata;
   }
 
+  iw::Rng idle_rng_;
   std::unique_ptr<VerilatedContext> ctx_;
   Top* top_ = nullptr;
   bool trace_ = false;

@@ -259,8 +259,7 @@ void Model::capture(const St& o, bool& stored, bool& cfg_err_ev, bool& missed_ev
   if (run_of_stores_ == uint64_t(cfg_.depth >> n.wk_seg_log2) + 1) ++cover_[kCovEveryClock];
 }
 
-uint32_t Model::read_value(bool valid, bool write, uint32_t addr) const {
-  if (!valid || write) return 0;
+uint32_t Model::read_value(uint32_t addr) const {
   const St& s = s_;
   addr &= 0xFFu;
   bool ready = s.held && !s.end_q;
@@ -309,7 +308,7 @@ uint32_t Model::read_value(bool valid, bool write, uint32_t addr) const {
 uint32_t Model::step(const Inputs& in) {
   const St o = s_;
   ++edges_;
-  uint32_t rdata = read_value(in.reg_valid, in.reg_write, in.reg_addr);
+  uint32_t rdata = read_value(in.reg_addr);
   const uint32_t addr = in.reg_addr & 0xFFu;
   const bool wr = in.reg_valid && in.reg_write;
 
@@ -463,7 +462,7 @@ uint32_t Model::step_readout(const SegInfo* table, const bool* touch, const bool
   s_.wk_seg_log2 = seg_log2;
   const St o = s_;
   ++edges_;
-  uint32_t rdata = read_value(access.reg_valid, access.reg_write, access.reg_addr);
+  uint32_t rdata = read_value(access.reg_addr);
   readout(o, access, write_now);
   return rdata;
 }

@@ -93,12 +93,15 @@ class Model {
   // table, the capture state and the window to reset values. RAM contents are kept.
   void reset();
 
-  // One rising edge. Returns the read data of the access in `in` as the register
-  // stands before the edge (0 when no read); then performs the edge.
+  // One rising edge. Returns reg_rdata_o before the edge: the read of the register at
+  // reg_addr as it stands before the edge, whatever reg_valid and reg_write; then
+  // performs the edge (a read's side effect only with reg_valid = 1, reg_write = 0).
   uint32_t step(const Inputs& in);
 
-  // What reg_rdata_o shows before the next edge for this access (no side effect).
-  uint32_t read_value(bool valid, bool write, uint32_t addr) const;
+  // What reg_rdata_o shows before the next edge with reg_addr_i = addr: the read mux of
+  // the addressed register, whatever reg_valid_i and reg_write_i ("Register port"; no
+  // side effect).
+  uint32_t read_value(uint32_t addr) const;
 
   // Views of the state after the last edge.
   State state() const { return State(s_.state); }

@@ -1,7 +1,8 @@
 // Gate-level reset check of imp_trace (defaults) from X: rst_ni held low with clk_i running
 // and released; a scan-test-mode pulse of rst_ni with no clock edge from a loaded state;
 // a reset in operation with a fetch at the RAM. In and after each, every register reads
-// its reset value ("Register map") and reg_rdata_o is known and 0 with no read present.
+// its reset value ("Register map"), also with no read present: reg_rdata_o is the read of
+// the addressed register whatever reg_valid_i and reg_write_i ("Register port").
 `timescale 1ns / 1ps
 module tb_gate_trace_reset;
   // clk_i at 500 MHz ("Clocks and resets"); the bench drives its inputs a drive delay
@@ -209,13 +210,16 @@ module tb_gate_trace_reset;
     end
   endtask
 
+  // A write; reg_rdata_o on its clock reads the addressed register as it stands before
+  // the write lands, `prior`.
   task tr_write;
     input [7:0] addr;
     input [31:0] wdata;
+    input [31:0] prior;
     reg [31:0] rdata;
     begin
       tr_access(1'b1, addr, wdata, rdata);
-      tr_compare("reg_rdata_o on a write", rdata, 32'h0);
+      tr_compare("reg_rdata_o on a write", rdata, prior);
     end
   endtask
 
@@ -257,26 +261,31 @@ module tb_gate_trace_reset;
     end
   endtask
 
-  // The same with the clock stopped: reg_rdata_o is a combinational read of flops.
+  // The same with the clock stopped: reg_rdata_o is a combinational read of flops. Every
+  // address is read with a read present, then with no access and with a write presented.
   task tr_sweep_static;
     integer addr;
+    integer kind;
     begin
-      for (addr = 0; addr < 256; addr = addr + 1) begin
-        reg_valid_i = 1'b1;
-        reg_write_i = 1'b0;
-        reg_addr_i  = addr[7:0];
-        #(1.0);
-        tr_name(addr[7:0]);
-        tr_compare(tr_what, reg_rdata_o, tr_reset_value(addr[7:0]));
+      for (kind = 0; kind < 3; kind = kind + 1) begin
+        for (addr = 0; addr < 256; addr = addr + 1) begin
+          reg_valid_i = kind != 1;
+          reg_write_i = kind == 2;
+          reg_addr_i  = addr[7:0];
+          reg_wdata_i = $random(tr_seed);
+          #(1.0);
+          tr_name(addr[7:0]);
+          tr_compare(tr_what, reg_rdata_o, tr_reset_value(addr[7:0]));
+        end
       end
       reg_valid_i = 1'b0;
+      reg_write_i = 1'b0;
       #(1.0);
-      tr_compare("reg_rdata_o with no access", reg_rdata_o, 32'h0);
     end
   endtask
 
   // Clocks with no read: no access, or a write to a reserved or read-only address (both
-  // ignored); reg_rdata_o must read 0 on each.
+  // ignored); reg_rdata_o reads the addressed register's reset value on each.
   task tr_no_read_clocks;
     integer        cycle;
     reg     [ 7:0] addr;
@@ -291,11 +300,11 @@ module tb_gate_trace_reset;
           reg_addr_i  = $random(tr_seed);
           reg_wdata_i = $random(tr_seed);
           #(TR_SAMPLE);
-          tr_compare("reg_rdata_o with no access", reg_rdata_o, 32'h0);
+          tr_compare("reg_rdata_o with no access", reg_rdata_o, tr_reset_value(reg_addr_i));
         end else begin
           addr = $random(tr_seed);
           if (!tr_reserved(addr)) addr = (cycle % 4 == 1) ? TR_ID : 8'h20 + addr[4:0];
-          tr_write(addr, $random(tr_seed));
+          tr_write(addr, $random(tr_seed), tr_reset_value(addr));
         end
       end
     end
@@ -327,22 +336,24 @@ module tb_gate_trace_reset;
     integer        polls;
     begin
       tr_phase = phase;
-      tr_write(TR_CONFIG, TR_LOAD_CONFIG);
-      tr_write(TR_PRE, TR_LOAD_PRE);
-      tr_write(TR_POST, TR_LOAD_POST);
-      tr_write(TR_TRIG_SEL, TR_LOAD_TRIG_SEL);
-      tr_write(TR_QUAL_CTRL, TR_LOAD_QUAL_CTRL);
-      tr_write(TR_QUAL_ADDR, TR_LOAD_QUAL_ADDR);
-      tr_write(TR_QUAL_ADDR_MASK, TR_LOAD_QUAL_MASK);
-      tr_write(TR_CONTROL, TR_CMD_ARM);
+      // Each write's third argument: the register before it (reset values here, CONTROL
+      // reads 0).
+      tr_write(TR_CONFIG, TR_LOAD_CONFIG, 32'h0);
+      tr_write(TR_PRE, TR_LOAD_PRE, 32'h0);
+      tr_write(TR_POST, TR_LOAD_POST, 32'h0);
+      tr_write(TR_TRIG_SEL, TR_LOAD_TRIG_SEL, 32'h0);
+      tr_write(TR_QUAL_CTRL, TR_LOAD_QUAL_CTRL, TR_QUAL_CTRL_RESET);
+      tr_write(TR_QUAL_ADDR, TR_LOAD_QUAL_ADDR, 32'h0);
+      tr_write(TR_QUAL_ADDR_MASK, TR_LOAD_QUAL_MASK, 32'h0);
+      tr_write(TR_CONTROL, TR_CMD_ARM, 32'h0);
       tr_load_bus = 1'b1;
       repeat (8) tr_idle;
-      tr_write(TR_CONTROL, TR_CMD_TRIG);
+      tr_write(TR_CONTROL, TR_CMD_TRIG, 32'h0);
       repeat (4) tr_idle;
       tr_load_bus = 1'b0;
       repeat (4) tr_idle;
-      tr_write(TR_CONFIG, TR_BAD_CONFIG);
-      tr_write(TR_CONTROL, TR_CMD_ARM);
+      tr_write(TR_CONFIG, TR_BAD_CONFIG, TR_LOAD_CONFIG);
+      tr_write(TR_CONTROL, TR_CMD_ARM, 32'h0);
       repeat (6) tr_idle;
       tr_read(TR_STATUS, rdata);
       // STATE PRE, CFG_ERR, CUR_SEG 1, segment 0 closed.
@@ -353,7 +364,7 @@ module tb_gate_trace_reset;
       tr_expect_loaded("SEG_INFO1(0)", rdata, 32'hFFFF_FFFF, 32'h0002_0001);
       tr_read(TR_QUAL_ADDR, rdata);
       tr_expect_loaded("QUAL_ADDR", rdata, 32'hFFFF_FFFF, TR_LOAD_QUAL_ADDR);
-      tr_write(TR_RD_PTR, 32'h0000_0000);
+      tr_write(TR_RD_PTR, 32'h0000_0000, 32'h0);
       polls = 0;
       rdata = 32'h0;
       while (rdata[31] !== 1'b1 && polls < 50) begin
@@ -465,7 +476,8 @@ module tb_gate_trace_reset;
     tr_load("before the reset in operation");
     // RD_PTR lands at edge E; with no write the fetch enters the RAM inputs at E+2, the RAM
     // reads at E+3 and HELD would be set at E+4 ("Readout"): rst_ni falls between the two.
-    tr_write(TR_RD_PTR, 32'h0000_0001);
+    // RD_PTR still (0, 0): only word 0 of entry 0 was read.
+    tr_write(TR_RD_PTR, 32'h0000_0001, 32'h0);
     tr_idle;
     repeat (3) @(posedge clk_i);
     #(0.6);

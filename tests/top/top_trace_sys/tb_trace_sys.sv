@@ -67,7 +67,9 @@ module tb_trace_sys #(
     output wire              obs_jc_ready_o,
     output wire              obs_js_ack_o,
     output wire [      36:0] obs_js_rsp_o,
-    output wire [      39:0] obs_sp_rsp_o
+    output wire [      39:0] obs_sp_rsp_o,
+    // imp_trace's reg_rdata_o on every clock, for its compare outside reads.
+    output wire [      31:0] obs_trace_rdata_o
 );
 
   // imp_trace's read data, the companion's aux_rdata_i.
@@ -167,5 +169,6 @@ module tb_trace_sys #(
   assign obs_js_ack_o        = u_dut.u_jchan_sys.jc_ack_o;
   assign obs_js_rsp_o        = u_dut.u_jchan_sys.js_rsp_o;
   assign obs_sp_rsp_o        = u_dut.u_spi_port.sp_rsp_o;
+  assign obs_trace_rdata_o   = aux_rdata;
 
 endmodule

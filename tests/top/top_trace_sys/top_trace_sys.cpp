@@ -2,7 +2,9 @@
 // watchpoint on a bank address, imp_trace armed with a random segment count, pre/post
 // counts, qualifier and a BREAK or WP0 trigger; halts resumed from a host; every closed
 // segment read back over JTAG and over SPI through AUX_ADDR/AUX_DATA and compared with
-// iw_model and it_model (stepped in lockstep) and with the test's own log of bus slots.
+// iw_model and it_model (stepped in lockstep) and with the test's own log of bus slots;
+// imp_trace's reg_rdata_o is compared with it_model's read of the addressed register on
+// every clock.
 #define IWTOP_AUX_INTERNAL 1
 #include "../harness/iw_top_harness.h"
 #include "it_model.h"
@@ -109,10 +111,10 @@ int main(int argc, char** argv) {
   // Trigger slots: any enabled source's rise, and the halting source's alone.
   std::vector<uint64_t> trig_slots, halt_trig_slots, halt_slots;
   uint32_t hook_value = 0;
-  uint64_t hook_reads = 0, lock_errors = 0;
+  uint64_t hook_reads = 0, lock_errors = 0, rdata_checks = 0, rdata_errors = 0;
   h.model.aux_rdata = [&](uint32_t index) {
     ++hook_reads;
-    hook_value = tm.read_value(true, false, index);
+    hook_value = tm.read_value(index);
     return hook_value;
   };
   h.on_cycle = [&] {
@@ -138,6 +140,16 @@ int main(int argc, char** argv) {
         h.chk.fail("it_model read 0x%08X at edge %llu, iw_model took 0x%08X", r, (unsigned long long)e,
                    hook_value);
       }
+    }
+    // imp_trace's reg_rdata_o after the edge is the read of the register aux_addr_o
+    // addresses, on every clock, with or without an access ("Register port").
+    if (!h.in_reset()) {
+      const uint32_t want = tm.read_value(h.dut()->aux_addr_o);
+      ++rdata_checks;
+      if (h.dut()->obs_trace_rdata_o != want && ++rdata_errors <= 5)
+        h.chk.fail("imp_trace reg_rdata_o 0x%08X after edge %llu (address 0x%02X), it_model 0x%08X",
+                   (uint32_t)h.dut()->obs_trace_rdata_o, (unsigned long long)e, (uint32_t)h.dut()->aux_addr_o,
+                   want);
     }
     if (in.bus_valid && qualifies(in.addr, in.ctrl)) log.push_back({e, in.addr, in.data, in.ctrl});
     const iw::ModelOutputs m = h.model.outputs();
@@ -391,6 +403,8 @@ int main(int argc, char** argv) {
   if (pre >= 2) IW_CHECK(h.chk, halts_located > 0, "no halting cycle was found in a segment");
   IW_CHECK(h.chk, hook_reads > 0 && lock_errors == 0, "lockstep: %llu AUX_DATA reads, %llu disagreements",
            (unsigned long long)hook_reads, (unsigned long long)lock_errors);
+  IW_CHECK(h.chk, rdata_checks > 0 && rdata_errors == 0, "imp_trace reg_rdata_o: %llu of %llu clocks differ",
+           (unsigned long long)rdata_errors, (unsigned long long)rdata_checks);
   std::printf("INFO final STATUS 0x%08X missed=%d stored=%llu triggers=%llu\n", fin, (int)tm.missed(),
               (unsigned long long)tm.stored(), (unsigned long long)tm.triggers());
   std::printf("MEASURE halts=%llu segments_closed=%llu segments_read=%llu entries_compared=%llu "

@@ -207,7 +207,7 @@ int main(int argc, char** argv) {
     top->eval();
 
     // Before the edge: the window's outputs against the model after the last edge.
-    uint32_t want_word = model.read_value(true, false, it::reg::kRdData);
+    uint32_t want_word = model.read_value(it::reg::kRdData);
     uint32_t got_word = top->ro_word_o;
     IW_CHECK(chk, got_word == want_word, "cycle %llu: RD_DATA word 0x%08X, model 0x%08X",
              (unsigned long long)cyc, got_word, want_word);

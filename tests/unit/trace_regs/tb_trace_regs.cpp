@@ -2,7 +2,8 @@
 // random register traffic on every clock (command strobes in any mix, legal and illegal
 // configurations written at any time, W1C writes, pointer writes, window reads and
 // reads of every address), random bus slots with gaps past the timestamp's MAX, random
-// trigger sources and resets. Every read and every idle clock's reg_rdata_o is compared.
+// trigger sources and resets. reg_rdata_o is compared on every clock, reads, writes and
+// idle clocks alike, with the model's read of the address presented.
 #include <cstdio>
 
 #include "Vimp_trace.h"
