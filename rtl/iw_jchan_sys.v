@@ -1,6 +1,7 @@
 // imp-watch JTAG request channel, system half: synchronizes req and the TAP access
-// window, performs the payload's access on the edge req is first seen, writes the
-// JTAG response and answers with ack (four-phase handshake).
+// window, performs the payload's access on the edge a change of req is first seen,
+// writes the JTAG response and answers with the same change of ack (two-phase
+// handshake).
 module iw_jchan_sys (
     input  wire        clk_i,
     input  wire        rst_ni,
@@ -24,8 +25,9 @@ module iw_jchan_sys (
   wire                js_window_sync;
   reg                 js_ack_q;
   reg  [IW_RSP_W-1:0] js_rsp_q;
-  // The request is served on the first edge it is seen, straight from the
-  // synchronizer output: the payload was written with req and stays unchanged until
+  // A request is a change of req: it is served on the first edge the change is seen,
+  // straight from the synchronizer output, with no further stage. The payload was
+  // written no later than the change and stays unchanged until the same change of
   // ack is seen in the TCK domain, so it is settled and is read as one word.
   wire                js_service;
   wire                js_access;
@@ -50,23 +52,20 @@ module iw_jchan_sys (
       .sync_q_o(js_window_sync)
   );
 
-  assign js_service = js_req_sync & !js_ack_q;
+  assign js_service = js_req_sync ^ js_ack_q;
   assign js_access  = js_service & jc_payload_i[IW_PAY_ACCESS_BIT];
 
-  // ack rises on the service edge and falls once req is seen low again, so each
-  // request is served exactly once. The response changes only on an access edge,
-  // while ack is low, and the TCK side reads it only when READY shows ack seen or no
-  // request, so it is stable whenever it is captured.
+  // ack takes the synchronized req on every edge, so it changes exactly on the service
+  // edge, where the two differ, and each change of req is served exactly once. The
+  // response changes only on an access edge, together with ack, and the TCK side reads
+  // it only when READY shows that change of ack seen, so it is stable whenever it is
+  // captured.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       js_ack_q <= 1'b0;
       js_rsp_q <= {IW_RSP_W{1'b0}};
     end else begin
-      if (js_service) begin
-        js_ack_q <= 1'b1;
-      end else if (!js_req_sync) begin
-        js_ack_q <= 1'b0;
-      end
+      js_ack_q <= js_req_sync;
       if (js_access) begin
         js_rsp_q[IW_REC_ADDR_LSB+:IW_REC_ADDR_W] <= jc_payload_i[IW_REC_ADDR_LSB+:IW_REC_ADDR_W];
         js_rsp_q[IW_REC_DATA_W-1:0] <=
@@ -84,7 +83,7 @@ module iw_jchan_sys (
   assign js_len_err_o   = js_service & jc_payload_i[IW_PAY_LEN_ERR_BIT];
   assign js_overrun_o   = js_service & jc_payload_i[IW_PAY_OVERRUN_BIT];
   // JTAG access window: the TAP between Capture-DR and Update-DR of the debug chain,
-  // or a request that has arrived and is not yet served.
+  // or a request (event-only ones too) that has arrived and is not yet served.
   assign js_active_o    = js_window_sync | js_service;
 
 endmodule
