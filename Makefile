@@ -118,7 +118,8 @@ include flow/sta.mk
 # ---- formal --------------------------------------------------------------------------
 # SymbiYosys proofs of the units' key control properties: verif/formal/iw_UNIT.sby holds
 # a prove task (unbounded) and a cover task per unit (iw_dbg_regs and iw_halt_ctrl one
-# of each per NUM_WP 1, 2 and 3, iw_wp_unit and iw_bus_sample per set of widths),
+# of each per NUM_WP 1, 2 and 3, iw_wp_unit and iw_bus_sample per set of widths,
+# iw_jchan_tck one of each with ack free and with the TAP and system half modelled),
 # iw_tap_regs also a reach task.
 # verif/formal/run-formal fails unless every proof is PROVED and every cover or reach
 # target is reached; work folders and logs are in $(BUILD)/formal.

@@ -1,5 +1,6 @@
 # iw_jchan_sys with the formal model of iw_sync: unbounded proof (abc pdr, every
-# failing assertion reported) and reachability of its covers.
+# failing assertion reported) and reachability of its covers, against a two-phase
+# model of the TCK half.
 [tasks]
 prove
 cover
@@ -7,7 +8,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 16
+cover: depth 20
 
 [engines]
 prove: abc --keep-going pdr
