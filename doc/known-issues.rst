@@ -9,41 +9,7 @@ its failure is reported as KNOWN-FAIL and kept out of the failed count.
 Failing tests
 =============
 
-- The JTAG request channel RTL (``iw_jchan_tck``, ``iw_jchan_sys``) is still the
-  four-phase handshake; the specification's channel is two-phase (toggle), "JTAG request
-  channel". Every run of the channel's unit test checks the toggle rules and fails on
-  it: ``test:jchan/ratio10_plain``, ``test:jchan/ratio10_jitter``,
-  ``test:jchan/ratio10_clkjitter``, ``test:jchan/ratio10_tck_stop``,
-  ``test:jchan/ratio10_reset``, ``test:jchan/ratio3_mixed``,
-  ``test:jchan/ratio1_retry``, ``test:jchan/ratio1_busy``, ``test:jchan/ratio1_reset``,
-  ``test:jchan/ratio0p5_mixed``, ``test:jchan/ratio0p25_retry``,
-  ``test:jchan/ratio0p25_busy``, ``test:jchan/ratio0p25_short_retry``,
-  ``test:jchan/ratio10_trst``, ``test:jchan/ratio1_trst``,
-  ``test:jchan/ratio0p25_trst_reset``, ``test:jchan/ratio3_trst_mixed``,
-  ``test:jchan/ratio1_livelock_rti1``, ``test:jchan/ratio1_livelock_rti2``,
-  ``test:jchan/ratio0p25_livelock_rti1``, ``test:jchan/ratio0p25_livelock_rti2``,
-  ``test:jchan/slow12_retry``, ``test:jchan/slow12_busy``, ``test:jchan/slow24_retry``,
-  ``test:jchan/slow24_trst_reset``, ``test:jchan/slow24_livelock_rti1``,
-  ``test:jchan/directed_event_bits``, ``test:jchan/directed_event_bits_slow24``. On the
-  four-phase channel the event bits are written only with req rising, so ACCESS stays 1
-  after an access (the directed cases), req falls after the ack (a change of req with
-  nothing to send), and at the slow clocks the return phase drops scans that captured
-  READY=1.
-- ``test:top_jtag_ratio/ratio16_s2``, ``test:top_jtag_ratio/ratio20``,
-  ``test:top_jtag_ratio/ratio24_s1``, ``test:top_jtag_ratio/ratio24_s2`` and
-  ``test:top_jtag_ratio/ratio24_sync_jitter_s2``: with the system clock 16, 20 and 24
-  times slower than TCK the four-phase channel drops debug-chain scans that captured
-  READY=1 (their Update-DR meets the return phase of the previous handshake, while
-  ack_sync is still high): 12, 6, 15, 16 and 15 of the 30 writes are lost, and the
-  read-back of 0x08 or of debug status returns an older word.
-- ``test:top_jtag_ratio/ratio16`` and ``test:top_jtag_ratio/ratio24_sync_jitter``
-  stop at the first ``clk_i`` edge of power-up, before any scan, on the mailbox
-  checker's ``a_c2h_not_ready_in_reset``. By reasoning, not traced: on these seeds
-  ``mbox_c2h_ready_o`` starts at a random 1, and the system reset, low from time 0 with
-  no falling edge, reaches the flop only on that first edge, where the property already
-  samples it. The same stop ends ``top_reset/clock_and_sync_jitter`` with this mailbox
-  and checker (seen with a two-phase channel written from the specification to check
-  these tests, which the repository does not hold).
+None.
 
 Missed targets
 ==============
@@ -64,20 +30,25 @@ Known weaknesses
   ``trace_regs_def/pin_jitter``): PIN changes only in quiet windows, so those runs
   check that the trigger lands inside the window, not its slot; the runs without the
   plusarg check the slot.
-- imp_trace model and tests do not cover a segment reopened and closed again within
-  two clocks while a fetch for it is in flight; the top test's read during capture
-  keeps its trigger rate low in RING so that a read ends before its segment is
-  reopened, and a read cut by a reopen stops its entry compare (``MEASURE
-  segment_reads_cut_by_reopen``), the access compare going on.
+- imp_trace's read during capture (``trace_top`` ``read_during_capture_ring``) keeps its
+  trigger rate low in RING so that a read ends before its segment is reopened, and a read
+  cut by a reopen stops its entry compare (``MEASURE segment_reads_cut_by_reopen``), the
+  access compare going on. Reopens and closes within two clocks of each other, some with
+  a fetch in flight, are driven by ``trace_top/reopen_sweep`` and the ``trace_readout``
+  reopen runs, against the model's STALE rule.
 - imp_trace: the behavioural RAM model's read data on a write clock is unchanged;
   the macros' behaviour there is not modelled. The design never reads on a write
   clock (checked by ``it_ram_arb_chk``), so no result depends on it.
 
-- TRST_n asserted within the setup window of an Update-DR falling edge can let
-  ``req`` and the pending-event flops of the request channel resolve differently:
-  one JTAG length or overrun event may be lost or raised spuriously. The record
-  itself is loaded half a TCK earlier by flops that TRST_n does not reset, so an
-  access is executed whole or not at all. Found by design review, not by a test.
+- TRST_n asserted within the setup window of a TCK falling edge with the request
+  channel free can let ``req`` and the channel's event flops resolve that edge's decodes
+  differently: one JTAG length or overrun event may be lost or raised spuriously, and an
+  event-only request may carry no event. No access is made by it: the event flops are
+  loaded on every free falling edge, so ACCESS = 1 reaches the system side only as the
+  decode of the edge that launched it, over the record of that scan (specification,
+  "JTAG request channel"). Found by design review; a zero-delay simulation cannot show
+  the race. ``jchan/directed_event_bits`` and ``jchan/directed_event_bits_slow24`` check
+  the rule that bounds it (the event bits follow every free falling edge).
 - ``top_test_mode`` takes ``obs_jc_req_o`` high as "a JTAG request launched, not yet
   served" (four-phase); with the two-phase channel req is high for every other request
   only. The top-level harness (``tests/top/harness/tb_top.sv``) also reads the channel's
@@ -89,6 +60,15 @@ Known weaknesses
   a channel guarded by "free" alone then sends the previous record again. The
   specification promises the record only for scans that captured READY=1; the unit
   test counts these launches and checks the record of the others.
+- Only the ``clk_i`` ports have minimum delays (``-min``) for hold; the TCK, SCLK and
+  boundary-scan ports keep one delay each (a quarter, a fifth or a tenth of their
+  period), which also stands as the minimum, so their hold checks pass by the size of
+  those delays rather than by a minimum of the far flop.
+- The joined read path of the auxiliary port (``aux_addr_o`` to a companion's read mux
+  to ``aux_rdata_i``) has one budget in both blocks' constraints: ``aux_addr_o`` out by
+  200 ps after the clock, the companion's mux 600 ps, imp-watch's capture 1200 ps. The
+  200 ps include the clock tree's insertion delay, which ``make sta`` (ideal clocks)
+  does not see; ``make pnr`` times it with the propagated clock.
 - The JTAG overrun event counts once per run of dropped scans (specification,
   "Debug chain frame"): if software clears JTAG_OVERRUN over SPI in the middle of
   such a run, the later drops of that run do not set it again.
