@@ -4,7 +4,8 @@
 // edge; then, after JTAG writes in scan test mode, a second rst_ni pulse with no clock
 // edge; then function: both resets held low with clk_i and TCK running and SCLK idle,
 // then released. Every control output and the auxiliary port's outputs must be known and
-// at the specification's reset value in and after each reset.
+// at the specification's reset value in and after each reset, except mbox_c2h_ready_o,
+// which rises on the first clk_i edge after the mailbox leaves reset.
 `timescale 1ns / 1ps
 module tb_gate_reset;
   // Clock periods in ns ("Clocks and resets"); SCLK idles low between frames (mode 0).
@@ -13,12 +14,20 @@ module tb_gate_reset;
   // Checked outputs, in the order of gr_name: break_o down to spi_miso_oe_o, then
   // trig_o[1:0], aux_valid_o, aux_write_o, aux_addr_o[7:0] and aux_wdata_o[31:0].
   localparam integer GR_NUM_CTRL = 53;
-  // Reset values: halt cause, control and mailbox registers all 0, so only
-  // mbox_c2h_ready_o (NOT C2H_FULL) is 1; the TAP is in Test-Logic-Reset or Run-Test/Idle
-  // and CS_n is high. Watchpoints come out disabled, so trig_o is 0; no access is in
-  // flight, so aux_valid_o, aux_write_o and aux_wdata_o are 0 ("Auxiliary register
-  // port": 0 between accesses), and aux_addr_o is AUX_ADDR's INDEX, reset 0.
-  localparam [GR_NUM_CTRL-1:0] GR_RESET_VALUE = {9'b000000100, 2'b00, 1'b0, 1'b0, 8'h00, 32'h0};
+  // Reset values: halt cause, control and mailbox registers all 0, and mbox_c2h_ready_o
+  // is a flop with reset value 0, so every checked output is 0; the TAP is in
+  // Test-Logic-Reset or Run-Test/Idle and CS_n is high. Watchpoints come out disabled, so
+  // trig_o is 0; no access is in flight, so aux_valid_o, aux_write_o and aux_wdata_o are 0
+  // ("Auxiliary register port": 0 between accesses), and aux_addr_o is AUX_ADDR's INDEX,
+  // reset 0.
+  localparam [GR_NUM_CTRL-1:0] GR_RESET_VALUE = {9'b000000000, 2'b00, 1'b0, 1'b0, 8'h00, 32'h0};
+  // Out of reset with C2H empty, after the first clk_i edge: as at reset but
+  // mbox_c2h_ready_o (NOT C2H_FULL as after the edge) is 1.
+  localparam [GR_NUM_CTRL-1:0] GR_READY_VALUE = {9'b000000100, 2'b00, 1'b0, 1'b0, 8'h00, 32'h0};
+  // Rising clk_i edges after a functional rst_ni release until mbox_c2h_ready_o is 1: the
+  // reset synchronizer releases the mailbox on the second ("Clocks and resets"), ready
+  // rises on the next.
+  localparam integer GR_READY_RISE_EDGE = 3;
   // After control 0x3F (DBGRQ, DBGACK, INTDIS, MON_EN, DISABLE), a host word waiting and a
   // chip word taken: halted, so break_o, freeze_o, dbgack_o and intdis_o are 1; no MON
   // bit (DISABLE blocks every hit); H2C_FULL and C2H_FULL set; TAP in Run-Test/Idle. No
@@ -174,6 +183,7 @@ module tb_gate_reset;
   integer gr_wrong;
   integer gr_checks;
   integer gr_clk_edges;
+  integer gr_clk_rises;
 
   // Counts each control output that is X or Z, and each known one off its expected value.
   task gr_check_value;
@@ -213,6 +223,10 @@ module tb_gate_reset;
   always #(GR_CLK_HALF) if (gr_clk_run) clk_i = ~clk_i;
   always #(GR_TCK_HALF) if (gr_tck_run) tck_i = ~tck_i;
   always @(clk_i or tck_i) gr_clk_edges = gr_clk_edges + 1;
+  always @(posedge clk_i) gr_clk_rises = gr_clk_rises + 1;
+  // Time of the last clk_i edge, to check that the functional release is away from it.
+  realtime gr_clk_edge_time;
+  always @(clk_i) gr_clk_edge_time = $realtime;
 
   // One TCK period: TMS and TDI change after the falling edge.
   task gr_tck_step;
@@ -286,6 +300,8 @@ module tb_gate_reset;
     gr_wrong         = 0;
     gr_checks        = 0;
     gr_clk_edges     = 0;
+    gr_clk_rises     = 0;
+    gr_clk_edge_time = 0.0;
     gr_clk_run       = 1'b0;
     gr_tck_run       = 1'b0;
     clk_i            = 1'b0;
@@ -325,23 +341,25 @@ module tb_gate_reset;
       $display("FAIL scan reset from X: %0d clock edges in the pulse", gr_clk_edges - edges_before);
       gr_wrong = gr_wrong + 1;
     end
-    // Out of reset at once: a chip word offered before the first clk_i edge is taken on
-    // that edge, so mbox_c2h_ready_o falls; in function the reset synchronizer would
-    // hold the mailbox in reset for two more edges.
+    // Out of reset at once (in function the reset synchronizer would hold the mailbox in
+    // reset for two more edges). A chip word offered before the first clk_i edge meets
+    // ready 0 on that edge and is not taken; ready rises on it, C2H being empty. On the
+    // second edge valid and ready are both 1, so the word is taken, C2H_FULL is set and
+    // ready falls.
     mbox_c2h_data_i  = 32'hC3C3_3C3C;
     mbox_c2h_valid_i = 1'b1;
     #(1.0);
     clk_i = 1'b1;
     #(GR_CLK_HALF);
+    clk_i = 1'b0;
+    #(GR_CLK_HALF);
+    gr_check_value("scan reset from X, first edge", GR_READY_VALUE);
+    clk_i = 1'b1;
+    #(GR_CLK_HALF);
     clk_i            = 1'b0;
     mbox_c2h_valid_i = 1'b0;
     #(GR_CLK_HALF);
-    gr_checks = gr_checks + 1;
-    if (mbox_c2h_ready_o !== 1'b0) begin
-      $display("FAIL scan reset from X: mbox_c2h_ready_o is %b after the first clk_i edge, %0s",
-               mbox_c2h_ready_o, "expected 0 (word taken)");
-      gr_wrong = gr_wrong + 1;
-    end
+    gr_check_value("scan reset from X, second edge", GR_RESET_VALUE);
 
     // Still in scan test mode, clocks running: the TAP to Run-Test/Idle, the debug chain
     // selected, control 0x3F and a mailbox word written; the chip word is still waiting.
@@ -388,14 +406,25 @@ module tb_gate_reset;
     #(0.3);
     gr_trst_pin_n = 1'b1;
     #(3.1 * GR_TCK_HALF);
-    rst_ni = 1'b1;
+    if ($realtime - gr_clk_edge_time < 0.2 * GR_CLK_HALF ||
+        $realtime - gr_clk_edge_time > 0.8 * GR_CLK_HALF) begin
+      $display("FAIL after reset: rst_ni released %0.3f ns after a clk_i edge, %0s",
+               $realtime - gr_clk_edge_time, "not away from the edges");
+      gr_wrong = gr_wrong + 1;
+    end
+    rst_ni       = 1'b1;
+    gr_clk_rises = 0;
+    // The mailbox leaves reset on the second rising edge and mbox_c2h_ready_o rises on
+    // the third, then stays 1 with no chip word offered.
     for (cycle = 0; cycle < GR_CHECK_CYCLES; cycle = cycle + 1) begin
       @(negedge clk_i);
-      gr_check("after reset");
+      if (gr_clk_rises >= GR_READY_RISE_EDGE) gr_check_value("after reset", GR_READY_VALUE);
+      else gr_check("after reset");
     end
     if (gr_unknown == 0 && gr_wrong == 0) begin
-      $display("PASS gate_reset: %0d output bits known and at reset value, %0d checks",
-               GR_NUM_CTRL, gr_checks);
+      $display(
+          "PASS gate_reset: %0d output bits known and at the specification's value, %0d checks",
+          GR_NUM_CTRL, gr_checks);
     end else begin
       $display("FAIL gate_reset: %0d unknown and %0d wrong output samples in %0d checks",
                gr_unknown, gr_wrong, gr_checks);
