@@ -2,8 +2,10 @@
 // scoreboard stepping the reference model on every edge and comparing reg_rdata_o with
 // it before each (the read of the addressed register on every clock: reads, writes and
 // idle clocks, which present a random address with reg_valid_i = 0); host routines read
-// a segment through the data window ("Readout"). The includer defines IT_DEPTH,
-// IT_SEG_MAX and IT_TS_W as built and includes its Verilated top first.
+// a segment through the data window ("Readout"). Inside a PIN window opened by the
+// includer, a second model with PIN one clock late stands for the synchronizer's other
+// allowed landing. The includer defines IT_DEPTH, IT_SEG_MAX and IT_TS_W as built and
+// includes its Verilated top first.
 #pragma once
 
 #include <verilated.h>
@@ -79,15 +81,37 @@ class Bench {
     top_->eval();
     uint32_t rdata = top_->reg_rdata_o;
     bool functional = rst_n_ && release_edges_ >= 2;
+    // The late landing's inputs: this clock's, with PIN as driven on the clock before.
+    it::Inputs late_drive = drive;
+    late_drive.trig_pin = late_pin_;
+    late_pin_ = drive.trig_pin;
     if (functional) {
       // reg_rdata_o is the addressed register's read whatever reg_valid_i and reg_write_i
       // ("Register port"); only the side effect needs a read.
       uint32_t want = model.read_value(addr);
-      if (rdata != want) {
+      bool match = rdata == want;
+      if (pin_window_) {
+        // Either landing is allowed, but one landing for the whole window: a value is
+        // accepted if it is the read of a landing that matched every earlier clock.
+        uint32_t want_late = late_model_.read_value(addr);
+        const bool nominal_before = nominal_ok_, late_before = late_ok_;
+        nominal_ok_ = nominal_ok_ && rdata == want;
+        late_ok_ = late_ok_ && rdata == want_late;
+        match = nominal_ok_ || late_ok_;
+        if (!match)
+          chk.fail("cycle %llu: %s 0x%02X in a PIN window: reg_rdata_o 0x%08X, model 0x%08X "
+                   "(%s), model with PIN one clock late 0x%08X (%s)",
+                   (unsigned long long)cyc_,
+                   !valid ? "no access at" : write ? "write of" : "read of", addr & 0xFFu,
+                   rdata, want, nominal_before ? "followed so far" : "left earlier", want_late,
+                   late_before ? "followed so far" : "left earlier");
+      } else if (!match) {
         chk.fail("cycle %llu: %s 0x%02X: reg_rdata_o 0x%08X, model 0x%08X",
                  (unsigned long long)cyc_,
                  !valid ? "no access at" : write ? "write of" : "read of", addr & 0xFFu, rdata,
                  want);
+      }
+      if (!match) {
         if (++mismatches_ > 200) stopped_ = true;
       } else {
         chk.count_check();
@@ -104,6 +128,12 @@ class Bench {
       model.step(drive);
     else
       model.reset();
+    if (pin_window_) {
+      if (functional)
+        late_model_.step(late_drive);
+      else
+        late_model_.reset();
+    }
     if (rst_n_ && release_edges_ < 2) ++release_edges_;
     if (trace_)
       std::printf("TRACE %llu model %s\n", (unsigned long long)cyc_, model.debug().c_str());
@@ -148,6 +178,41 @@ class Bench {
     top_->rst_ni = level;
     top_->eval();
   }
+  // A PIN window: under +iw_sync_jitter the PIN synchronizer's first flop may see a
+  // change one edge late (iw_sync: a random extra cycle on each change), and the
+  // trigger is that of the slot after the edge at which it first sees PIN high
+  // ("Trigger"). From pin_window_begin(), called before the clock whose drive changes
+  // PIN, to pin_window_end(), reg_rdata_o is compared with the model and with a copy
+  // stepped with PIN one clock late, and must follow one of the two on every clock;
+  // outside a window the compare is exact. The includer keeps PIN steady otherwise in
+  // the window and makes it long enough for both landings to leave the same state,
+  // which pin_window_end() checks on the two models' reads of every address.
+  void pin_window_begin() {
+    late_model_ = model;
+    late_pin_ = drive.trig_pin;
+    nominal_ok_ = true;
+    late_ok_ = true;
+    pin_window_ = true;
+    ++pin_windows_;
+  }
+  void pin_window_end() {
+    pin_window_ = false;
+    if (!nominal_ok_ && late_ok_) ++pin_windows_late_;
+    for (uint32_t addr = 0; addr < 0x100u; ++addr) {
+      uint32_t want = model.read_value(addr);
+      uint32_t want_late = late_model_.read_value(addr);
+      if (want != want_late) {
+        chk.fail("cycle %llu: model self-check: at the end of a PIN window 0x%02X reads "
+                 "0x%08X, with PIN one clock late 0x%08X",
+                 (unsigned long long)cyc_, addr, want, want_late);
+        stopped_ = true;
+        break;
+      }
+    }
+  }
+  uint64_t pin_windows() const { return pin_windows_; }
+  // Windows where only the late landing matched the design.
+  uint64_t pin_windows_late() const { return pin_windows_late_; }
   bool alive() const { return !stopped_ && !wd.expired(); }
   uint64_t cycle() const { return cyc_; }
   uint64_t resets() const { return resets_; }
@@ -293,6 +358,10 @@ class Bench {
   bool rst_n_ = true;
   int release_edges_ = 2;
   uint64_t cyc_ = 0, resets_ = 0, mismatches_ = 0;
+  it::Model late_model_{it::Config{IT_DEPTH, IT_SEG_MAX, IT_TS_W}};
+  bool late_pin_ = false;
+  bool pin_window_ = false, nominal_ok_ = true, late_ok_ = true;
+  uint64_t pin_windows_ = 0, pin_windows_late_ = 0;
 
  public:
   uint64_t entries_read_ = 0, polls_ = 0, reads_cut_ = 0;

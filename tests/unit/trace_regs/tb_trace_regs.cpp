@@ -54,8 +54,11 @@ int main(int argc, char** argv) {
   // +iw_sync_jitter, "Trigger" and "Bus sample and capture pipeline") leaves the same
   // state by the window's end, so the model's nominal latency still predicts every
   // access. Such a run checks that the PIN trigger lands inside the window, not its
-  // exact slot; the runs without the plusarg check the exact slot.
+  // exact slot; the runs without the plusarg check the exact slot. Under the plusarg,
+  // each idle clock of the window from the change on must show the read of the nominal
+  // landing or of the landing one clock late, the same one all through the window.
   const bool pin_quiet = b.args.num("pin_quiet", 0) != 0;
+  const bool pin_jitter = b.args.has("iw_sync_jitter");
   uint64_t quiet_windows = 0;
   trig.pin_random = !pin_quiet;
   while (b.alive() && b.cycle() < cycles) {
@@ -63,8 +66,10 @@ int main(int argc, char** argv) {
       bus.hold_idle = true;
       trig.hold = true;
       b.idle(4);
+      if (pin_jitter) b.pin_window_begin();
       trig.toggle_pin();
       b.idle(13);
+      if (pin_jitter) b.pin_window_end();
       bus.hold_idle = false;
       trig.hold = false;
       ++quiet_windows;
@@ -140,6 +145,9 @@ int main(int argc, char** argv) {
   }
   if (pin_quiet) {
     std::printf("MEASURE pin_quiet_windows=%llu\n", (unsigned long long)quiet_windows);
+    if (pin_jitter)
+      std::printf("MEASURE pin_windows=%llu pin_windows_late=%llu\n",
+                  (unsigned long long)b.pin_windows(), (unsigned long long)b.pin_windows_late());
     IW_CHECK(b.chk, quiet_windows > 0 && b.model.cover(it::kCovSrcPin) > 0,
              "no PIN trigger in a quiet window");
   }
