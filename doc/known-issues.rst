@@ -28,7 +28,8 @@ Known weaknesses
   falling back to another macro or to flops.
 - imp_trace PIN trigger under ``+iw_sync_jitter`` (``trace_regs/pin_jitter``,
   ``trace_regs_def/pin_jitter``): PIN changes only in quiet windows, so those runs
-  check that the trigger lands inside the window, not its slot; the runs without the
+  check that the trigger lands inside the window and that the read data follow one of
+  its two allowed landings for the whole window, not its slot; the runs without the
   plusarg check the slot.
 - imp_trace's read during capture (``trace_top`` ``read_during_capture_ring``) keeps its
   trigger rate low in RING so that a read ends before its segment is reopened, and a read
