@@ -186,7 +186,8 @@ set_false_path -from [get_ports trst_ni]
 set_false_path -from $iw_sp_frst -to [concat $iw_ss_count $iw_ss_index]
 
 # ---- Quasi-static crossings: one system period, data path only -------------------------
-# JTAG payload: written with req on falling TCK and unchanged until the handshake is idle.
+# JTAG payload: record on rising and event bits on falling TCK while the channel is free,
+# frozen from a change of req until the same change of ack is seen, read on the service edge.
 iw_max_delay_datapath_only $iw_clk_period $iw_jc_payload [get_clocks clk_i]
 # JTAG response: written on the access edge, read at Capture-DR only when READY shows it.
 iw_max_delay_datapath_only $iw_clk_period $iw_js_rsp [get_clocks tck_i]

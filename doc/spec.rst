@@ -845,7 +845,11 @@ Crossings
 Budget: a write reaches the comparators within **4 system clocks**, counted from
 the TCK falling edge in Update-DR (JTAG) or the CS_n rising edge (SPI) to the
 system edge after which the new value is in the register; edge 1 is the first
-system edge after that event. DBGRQ to DBGACK has the same budget.
+system edge after that event. DBGRQ to DBGACK has the same budget. Leaving system
+reset, the channel's TCK half may be out of reset before the system half (the two
+reset synchronizers release on their own clocks): a scan that captures READY=1
+then is executed once the system half is out of reset, and its budget counts from
+the later of its Update-DR fall and that release.
 
 ============================ ============== =============== ===============================
 path                         kind           from            to

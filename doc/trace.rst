@@ -402,7 +402,9 @@ Readout
 The window holds at most one entry (flag HELD), a word index W (0, 1, 2) and a
 flag STALE (the pointer's segment lost the content RD_PTR was written for; no
 register bit of its own). END is "STALE, or the read pointer's segment is not
-closed, or INDEX >= LEN of that segment". READY is HELD and not END.
+closed, or INDEX >= LEN of that segment". READY is HELD and not END. STALE is
+kept for SEG below SEG_MAX only: a pointer to a higher segment reads END = 1 in
+any case.
 
 =================== =====================================================================
 access (edge E)     result
