@@ -46,17 +46,17 @@ it_in_delay $it_sys_in_delay $it_in_min \
 # The register port is one clock per access with the read answered in the same clock
 # (zero wait states), and its host is imp-watch's auxiliary port (imp-watch
 # specification, "Top-level ports"), whose budget for the read path through both blocks
-# in one period these delays follow. reg_addr_i is the host's INDEX flop, out by 10% of
+# in one period these delays follow. reg_addr_i is the host's INDEX flop, out by 20% of
 # the period (its clock insertion delay included). reg_rdata_o is a mux of flops
-# selected by reg_addr_i alone; the host takes it at 40% of the period into its read
-# mux and response flops, whose 60% is the output delay. That leaves 30% to the
-# address-to-read-data mux, and 40% to a flop's path to reg_rdata_o, which after the
+# selected by reg_addr_i alone; the host takes it at 50% of the period into its read
+# mux and response flops, whose 50% is the output delay. That leaves 30% to the
+# address-to-read-data mux, and 50% to a flop's path to reg_rdata_o, which after the
 # clock tree holds imp_trace's clock insertion delay. reg_valid_i, reg_write_i and
 # reg_wdata_i are the host's decodes of its access, out by 60% of the period (its 60% on
 # chip); they reach only flops, on the access edge, with the last 40%, and never
 # reg_rdata_o.
-set it_reg_addr_delay   [expr {0.1 * $it_clk_period}]
-set it_reg_rdata_delay  [expr {0.6 * $it_clk_period}]
+set it_reg_addr_delay   [expr {0.2 * $it_clk_period}]
+set it_reg_rdata_delay  [expr {0.5 * $it_clk_period}]
 set it_reg_access_delay [expr {0.6 * $it_clk_period}]
 it_in_delay $it_reg_addr_delay $it_in_min [get_ports reg_addr_i*]
 it_in_delay $it_reg_access_delay $it_in_min [get_ports {reg_valid_i reg_write_i reg_wdata_i*}]

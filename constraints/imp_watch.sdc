@@ -98,16 +98,17 @@ iw_out_delay clk_i $iw_sys_io_delay $iw_sys_out_min [get_ports trig_o*]
 # two blocks in one period: the INDEX flop drives aux_addr_o, the companion's read mux
 # (selected by it or by the companion's own flops, never by the decodes below) drives
 # aux_rdata_i, and imp-watch's read mux takes it into the JTAG and SPI response flops on
-# the access edge. aux_addr_o must be out by 10% of the period after the clock edge at
-# clk_i (its output delay is the other 90%); once the clock tree is built that 10% holds
+# the access edge. aux_addr_o must be out by 20% of the period after the clock edge at
+# clk_i (its output delay is the other 80%); once the clock tree is built that 20% holds
 # the INDEX flop's clock insertion delay as well as its clock-to-output and wire. The
-# companion's mux has the next 30%, so aux_rdata_i is in by 40%, the input delay of
-# every system input, and imp-watch has the 60% to its response flops.
-set iw_aux_addr_arrival [expr {0.1 * $iw_clk_period}]
+# companion's mux has the next 30%, so aux_rdata_i is in by 50%, and imp-watch has the
+# other 50% for its read mux into the response flops (a short path, helped by the
+# capture flops' own insertion delay).
+set iw_aux_addr_arrival [expr {0.2 * $iw_clk_period}]
 set iw_aux_mux_budget   [expr {0.3 * $iw_clk_period}]
 set iw_aux_rdata_delay  [expr {$iw_aux_addr_arrival + $iw_aux_mux_budget}]
-if {$iw_aux_rdata_delay != $iw_sys_io_delay} {
-  error "imp_watch.sdc: the auxiliary read budget does not sum to the system input delay"
+if {$iw_aux_rdata_delay != 0.5 * $iw_clk_period} {
+  error "imp_watch.sdc: the auxiliary read budget does not leave half the period on chip"
 }
 iw_out_delay clk_i [expr {$iw_clk_period - $iw_aux_addr_arrival}] $iw_sys_out_min \
     [get_ports aux_addr_o*]

@@ -67,9 +67,11 @@ Known weaknesses
   those delays rather than by a minimum of the far flop.
 - The joined read path of the auxiliary port (``aux_addr_o`` to a companion's read mux
   to ``aux_rdata_i``) has one budget in both blocks' constraints: ``aux_addr_o`` out by
-  200 ps after the clock, the companion's mux 600 ps, imp-watch's capture 1200 ps. The
-  200 ps include the clock tree's insertion delay, which ``make sta`` (ideal clocks)
-  does not see; ``make pnr`` times it with the propagated clock.
+  400 ps after the clock, the companion's mux 600 ps, imp-watch's read mux into its
+  response flops 1000 ps. The 400 ps include the clock tree's insertion delay, which
+  ``make sta`` (ideal clocks) does not see; ``make pnr`` times it with the propagated
+  clock. A first split that gave ``aux_addr_o`` 200 ps failed ``make pnr`` by -92.1 ps
+  at the slow corner: the INDEX flop's clock insertion delay alone was 123 ps.
 - The JTAG overrun event counts once per run of dropped scans (specification,
   "Debug chain frame"): if software clears JTAG_OVERRUN over SPI in the middle of
   such a run, the later drops of that run do not set it again.

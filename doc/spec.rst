@@ -130,7 +130,8 @@ bscan_highz_o      out   1            mode line HIGHZ (falling-TCK flop)
 
 Port timing (``constraints/imp_watch.sdc``): every system-domain port, the new
 ones included, has 40% of the 2000 ps period outside the block (800 ps input or
-output delay on ``clk_i``) and 60% inside, but for ``aux_addr_o`` (below). Each
+output delay on ``clk_i``) and 60% inside, but for ``aux_addr_o`` and
+``aux_rdata_i`` (below). Each
 ``clk_i`` port also has a minimum delay, so that its hold check is real: 35 ps on
 an input (the far flop's clock-to-output at the fast corner, an ASAP7 DFFHQNx1
 with no logic after it, and a short wire) and -30 ps on an output (a far flop's
@@ -139,13 +140,15 @@ hold time of 30 ps).
 The read path of the auxiliary port runs from imp-watch through the companion and
 back within one period, and its budget sums to the period:
 
-* ``aux_addr_o``, the INDEX flop, is out by 200 ps (10%) after the clock edge at
-  ``clk_i`` (output delay 1800 ps); once the clock tree is built, the 200 ps hold
+* ``aux_addr_o``, the INDEX flop, is out by 400 ps (20%) after the clock edge at
+  ``clk_i`` (output delay 1600 ps); once the clock tree is built, the 400 ps hold
   the flop's clock insertion delay as well as its clock-to-output and wire;
 * the companion drives ``aux_rdata_i`` from its flops, through at most a read mux
   selected by its own flops or by ``aux_addr_o``, in the next 600 ps (30%), so
-  ``aux_rdata_i`` is in by 800 ps (input delay 800 ps);
-* the block has the remaining 1200 ps (60%) from the pin to the response flops.
+  ``aux_rdata_i`` is in by 1000 ps (input delay 1000 ps);
+* the block has the remaining 1000 ps (50%) from the pin to the response flops
+  (a read mux and the response flops' setup, with the capture flops' own clock
+  insertion delay in its favour).
 
 ``aux_valid_o``, ``aux_write_o`` and ``aux_wdata_o`` are decodes with the 60% on
 chip, out by 1200 ps: a companion takes them only into its flops on the access

@@ -273,10 +273,10 @@ read. The path from ``reg_addr_i`` to ``reg_rdata_o`` is therefore
 combinational, and the constraints (``constraints/imp_trace.sdc``) follow the
 host's budget for the read path through both blocks in one period (imp-watch
 specification, "Top-level ports"): ``reg_addr_i``, the host's INDEX flop, is in
-by 200 ps (10% of the period) after the clock edge (input delay 200 ps); the
-address-to-read-data mux has 600 ps (30%), so ``reg_rdata_o`` is out by 800 ps
-(output delay 1200 ps, the host's 60% from its pin to its response flops); a
-flop's path to ``reg_rdata_o`` has those 800 ps, which after the clock tree hold
+by 400 ps (20% of the period) after the clock edge (input delay 400 ps); the
+address-to-read-data mux has 600 ps (30%), so ``reg_rdata_o`` is out by 1000 ps
+(output delay 1000 ps, the host's 50% from its pin to its response flops); a
+flop's path to ``reg_rdata_o`` has those 1000 ps, which after the clock tree hold
 imp_trace's clock insertion delay. ``reg_valid_i``, ``reg_write_i`` and
 ``reg_wdata_i`` are the host's decodes of its access, in by 1200 ps (input delay
 1200 ps), and reach only flops, on the access edge, in the remaining 800 ps.
