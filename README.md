@@ -92,7 +92,10 @@ The test command is
 - `elab`: Yosys (`read_slang`) reads and flattens the whole design for NUM_WP 1, 2
   and 3, each with EXT_BSCAN 0 and 1, imp_bscan's two tops and imp_trace at four
   parameter sets, and fails on any latch, combinational loop, undriven or multiply
-  driven net, or a missing report.
+  driven net, or a missing report. Each top is also synthesized (`synth -flatten`,
+  the FSM pass that both synthesis flows run): elab fails if Yosys recodes any state
+  register, and for imp-watch and imp_bscan a `sat` proof on the synthesized design
+  shows that five TCK edges with TMS high reach Test-Logic-Reset from every state.
 - `coverage`, `formal`, `mutants`: see below.
 
 `.ci/run` installs what these use from Debian's packages (after `apt-get update`),
@@ -120,11 +123,11 @@ run outside `.ci/run`.
 | `make coverage` | rebuilds every test with Verilator line coverage, runs every case, merges the data and reports line and branch coverage per RTL file against 90%, and the verification plan's cover points from the run logs (`scripts/coverage`, exclusions with reasons in `verif/coverage-waivers.txt`) |
 | `make mutants` | the 30 deliberate one-line faults of `verif/mutants.tsv` (drawn once with `shuf` across the units, half in control logic), each applied to its own copy of the tree and run against its named test; an unmutated copy runs every named run; fails on a build error, a time-out, a table that no longer matches the RTL, or a survivor without a new check, an eqy proof of equivalence or a waiver (at most two) |
 | `make sta` | Yosys maps imp-watch (NUM_WP = 2) to the ASAP7 cells of the stock OpenROAD flow (`FLOW_HOME`); OpenSTA checks it against `constraints/imp_watch.sdc` at the slow corner, before placement (data pins only: resets are unbuffered there) |
-| `make pnr` | imp-watch (NUM_WP = 2, EXT_BSCAN = 0) in the stock OpenROAD flow to detailed routing with `flow/config.mk`, then routing, router DRC and setup/hold slack at the WC and BC corners (every output must end a timed path, but for outputs driven by a tie cell, which are counted apart: the external boundary-scan port's outputs at EXT_BSCAN = 0), and, in Icarus on the synthesized and routed netlists, a reset-from-X check (scan test mode, with `rst_ni` pulsed with no clock edge, and function) and the worked example over the JTAG and SPI pins (`tests/gate/`) |
+| `make pnr` | imp-watch (NUM_WP = 2, EXT_BSCAN = 0) in the stock OpenROAD flow to detailed routing with `flow/config.mk`, then routing, router DRC and setup/hold slack at the WC and BC corners (every output must end a timed path, but for outputs driven by a tie cell, whose list must be exactly the nine external boundary-scan port outputs at EXT_BSCAN = 0), a Yosys `sat` proof on the synthesized and routed netlists, with the cells' Liberty functions, that the four TAP state flops reach Test-Logic-Reset from every state with TMS high (`flow/tap_reset_check`), and, in Icarus on both netlists, a reset-from-X check (scan test mode, with `rst_ni` pulsed with no clock edge, and function; every control output, `trig_o` and the auxiliary port included, known and at its reset value) and the worked example over the JTAG and SPI pins with AUX_ADDR/AUX_DATA accesses and two watchpoint fires checked on `aux_*` and `trig_o` (`tests/gate/`) |
 | `make sta-imp_bscan` | the same for the boundary-scan block imp_bscan (default configuration) against `constraints/imp_bscan.sdc` |
-| `make pnr-imp_bscan` | the stock OpenROAD flow for imp_bscan with `flow/imp_bscan/config.mk`, the same routing, DRC and slack checks, and, in Icarus on the synthesized and routed netlists, a reset-from-X check (`trst_ni` from a power-on reset ANDed with TRST_n; with TCK running and stopped) and an EXTEST sequence over the JTAG pins (IDCODE, SAMPLE/PRELOAD, EXTEST, CLAMP, HIGHZ, the safe values of a reset by TMS and of `trst_ni` alone) against a TAP model written from the specification (`tests/gate/`) |
+| `make pnr-imp_bscan` | the stock OpenROAD flow for imp_bscan with `flow/imp_bscan/config.mk`, the same routing, DRC and slack checks (no output may be tied), the same TAP proof on its netlists, and, in Icarus on the synthesized and routed netlists, a reset-from-X check (`trst_ni` from a power-on reset ANDed with TRST_n; with TCK running and stopped) and an EXTEST sequence over the JTAG pins (IDCODE, SAMPLE/PRELOAD, EXTEST, CLAMP, HIGHZ, the safe values of a reset by TMS and of `trst_ni` alone) against a TAP model written from the specification (`tests/gate/`) |
 | `make sta-imp_trace` | the same for the trace buffer imp_trace (defaults), with the RAM macros' Liberty view, against `constraints/imp_trace.sdc` |
-| `make pnr-imp_trace` | the stock OpenROAD flow for imp_trace with `flow/imp_trace/config.mk` (two `fakeram7_2048x39` macros), the same routing, DRC and slack checks, and, in Icarus on the synthesized and routed netlists with the project's own model of the macro, a reset check from X (function reset, a scan-mode pulse of `rst_ni` with no clock edge, a reset in operation; every register read against its reset value) and a capture and readout sequence (two segments with a qualifier, BREAK and PIN triggers, idle gaps past the timestamp's range, a run stopped before its trigger, every entry read back against the bench's model of the capture step) (`tests/gate/`) |
+| `make pnr-imp_trace` | the stock OpenROAD flow for imp_trace with `flow/imp_trace/config.mk` (two `fakeram7_2048x39` macros), the same routing, DRC and slack checks (no output may be tied), and, in Icarus on the synthesized and routed netlists with the project's own model of the macro, a reset check from X (function reset, a scan-mode pulse of `rst_ni` with no clock edge, a reset in operation; every register read against its reset value) and a capture and readout sequence (two segments with a qualifier, BREAK and PIN triggers, idle gaps past the timestamp's range, a run stopped before its trigger, every entry read back against the bench's model of the capture step) (`tests/gate/`) |
 
 ## Release 1.0
 
