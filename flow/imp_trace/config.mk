@@ -36,6 +36,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # WC and -20.3 ps at BC on the macros' data inputs. Hold is repaired with a margin that
 # covers that difference.
 export HOLD_SLACK_MARGIN = 60
+# The register port's access decodes arrive late (1200 ps input delay, the host's 60% on
+# chip) and their minimum delay is a flop's clock-to-output, so their paths need hold
+# buffers and have little setup slack left: a routed run with no setup margin ended at
+# -31.8 ps (WC) from reg_write_i, behind about 600 ps of hold buffers. Repairs keep a
+# setup margin, so that hold buffers never take a path's last setup slack.
+export SETUP_SLACK_MARGIN = 80
 
 # Each macro is 20.33 x 166.6 um; the core holds both side by side with their halos and
 # leaves the standard cells most of the rest, with room for clock tree, repair buffers
