@@ -160,21 +160,22 @@ measured it; targets are the specification's.
 |---|---|---|---|
 | break_o after the edge that samples a cycle that fires (every action, RANGE, CHAIN, address modes, pass counter, ext_halt_i) | 1 clock | 1 on every halt | `make test` (sysside, top_stop_on_write, top_wp2_random at NUM_WP 1, 2, 3 and top_wp2_directed: 10,000 bus cycles per random run, every clock compared with the model) |
 | JTAG write landing after the Update-DR falling TCK edge | 4 clocks | worst 4 | `make test` (jchan, top tests) |
+| debug-chain scans that captured READY=1 and were not performed, system clock 1 (rated) to 24 times slower than TCK, one Run-Test/Idle TCK between scans | 0 | 0 in each of 11 runs (30 writes, a read-back and a status read each; worst landing 4) | `make test` (top_jtag_ratio) |
 | SPI write landing after the CS_n rise | 4 clocks | worst 4 | `make test` (spi, top tests) |
 | DBGRQ to DBGACK | 4 clocks | worst 4 | `make test` (top_dbgrq) |
-| `make test` | every run passes | 260 of 260 runs | `.ci/run` |
-| RTL line / branch coverage of imp-watch | 90% / 90% per file | 100.0% (541/541) / 100.0% (257/257); 72 of 72 cover points | `make coverage` |
-| key control properties | proved | 39 tasks: 20 unbounded proofs, 18 cover tasks with every cover reached, 1 reach task | `make formal` |
+| `make test` | every run passes | 297 of 297 runs | `.ci/run` |
+| RTL line / branch coverage of imp-watch | 90% / 90% per file | 100.0% (536/536) / 100.0% (252/252), every file at 100%; 72 of 72 cover points | `make coverage` |
+| key control properties | proved | 41 tasks: 21 unbounded proofs, 19 cover tasks with every cover reached, 1 reach task | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent by eqy (m18), 0 waived | `make mutants` |
-| `.ci/run` wall time | under 30 minutes here; well inside 120 minutes on 2 cores | 265 passed, 0 failed in 982 s on this 8-core machine; with `JOBS=2`, 1690 s on the tree before imp_trace landed (206 passed and 1 mutant survivor, since proved equivalent), shared with other builds | `.ci/run` |
-| imp-watch worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +110.6 ps (SPI commit through the arbiter to `aux_valid_o`) | `make sta` |
-| imp-watch place and route, ASAP7, NUM_WP = 2, EXT_BSCAN = 0 | all nets routed, 0 DRC, no negative slack | 5465 nets routed, 0 router DRC violations; setup +295.5 ps (WC) / +800.5 ps (BC), hold +59.6 ps (WC) / +28.1 ps (BC); 9 boundary-scan port outputs tied off; both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
-| imp_bscan worst setup slack, tck_i 20000 ps, slow corner, before placement | >= 0 | +123.9 ps (functional pin path, 200 ps bound) | `make sta-imp_bscan` |
-| imp_bscan place and route, ASAP7, default configuration | all nets routed, 0 DRC, no negative slack | 502 nets routed, 0 router DRC violations; setup +75.0 ps (WC) / +143.4 ps (BC), hold +79.2 ps (WC) / +36.3 ps (BC); the reset bench (from X, power-on reset and TRST_n) and the EXTEST bench pass on the synthesized and routed netlists | `make pnr-imp_bscan` |
-| imp_trace READY after a pointer change with no slot stored | E+5 at the earliest (its specification, "Readout") | no entry READY before E+5, E+5 reached, in every trace_top run | `make test` (trace_top) |
+| `.ci/run` wall time | under 30 minutes here; well inside 120 minutes on 2 cores | 302 passed, 0 failed in 1523 s on this 8-core machine, on a clean clone, shared with an imp_trace layout on 4 cores; the 2-core figure (`JOBS=2`, 1690 s) is of an older tree, before imp_trace landed | `.ci/run` |
+| imp-watch worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +125.5 ps (SPI CS_n synchronizer through the commit and the arbiter to `aux_valid_o`) | `make sta` |
+| imp-watch place and route, ASAP7, NUM_WP = 2, EXT_BSCAN = 0 | all nets routed, 0 DRC, no negative slack | 6362 nets routed, 0 router DRC violations; setup +48.0 ps (WC) / +230.9 ps (BC), both on `aux_addr_o`; hold +16.9 ps (WC) / +11.4 ps (BC), with minimum port delays; exactly the 9 boundary-scan port outputs tied off; TAP reset proof and both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
+| imp_bscan worst setup slack, tck_i 20000 ps, slow corner, before placement | >= 0 | +124.5 ps (functional pin path, 200 ps bound) | `make sta-imp_bscan` |
+| imp_bscan place and route, ASAP7, default configuration | all nets routed, 0 DRC, no negative slack | 482 nets routed, 0 router DRC violations; setup +73.7 ps (WC) / +143.1 ps (BC), hold +80.2 ps (WC) / +36.3 ps (BC); no output tied; TAP reset proof, the reset bench (from X, power-on reset and TRST_n) and the EXTEST bench pass on the synthesized and routed netlists | `make pnr-imp_bscan` |
+| imp_trace READY after a pointer change with no slot stored | E+5 at the earliest (its specification, "Readout") | no entry READY before E+5, E+5 reached, in each of the 18 trace_top runs that measure it (the two arm_during_fetch runs do not) | `make test` (trace_top) |
 | imp_trace slots dropped while a closed segment is read during capture | 0 | 0: each of 95 reads (24 of whole segments, 5,516 entries) holds consecutive slots | `make test` (trace_top read_during_capture, read_during_capture_ring) |
 | imp_trace segments read back through imp-watch over JTAG and SPI, against both models | every entry equal | 8 runs, 57 segment reads, 1,134 entries, all equal | `make test` (top_trace_sys) |
-| imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +250.0 ps | `make sta-imp_trace` |
+| imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +16.6 ps (`reg_addr_i` to `reg_rdata_o`, the 600 ps read mux budget) | `make sta-imp_trace` |
 | imp_trace place and route, ASAP7, defaults (two fakeram7_2048x39) | all nets routed, 0 DRC, no negative slack | 7073 nets routed, 0 router DRC violations; setup +277.6 ps (WC) / +628.5 ps (BC), hold +96.9 ps (WC) / +21.4 ps (BC); the reset bench and the capture bench pass on the synthesized and routed netlists | `make pnr-imp_trace` |
 
 Verilator counts procedural statements as lines; continuous assignments carry no
