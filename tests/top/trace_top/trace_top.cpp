@@ -641,6 +641,30 @@ void arm_during_fetch(Test& t) {
   t.read_all_closed();
 }
 
+// The setup of the reopen cases: two segments, RING, PRE 0, POST 3, qualifier ALL, the
+// bus valid on every clock; ARM, TRIG, and segment 0 closed with the bus then idle.
+// Returns segment 0's entries.
+std::vector<it::Entry> close_segment0_ring(Test& t, bool seq_data) {
+  Bench& b = t.b;
+  Bench::Setup s;
+  s.seg_log2 = 1;
+  s.ring = true;
+  s.pre = 0;
+  s.post = 3;
+  t.trig.enabled = false;
+  t.bus.every_clock = true;
+  t.bus.seq_data = seq_data;
+  t.bus.hold_idle = true;
+  b.configure(s);
+  t.bus.hold_idle = false;
+  b.command(kCtlArm);
+  b.command(kCtlTrig);
+  t.idle_until([&] { return b.model.seg(0).closed; }, 100, "segment 0 to close");
+  t.bus.hold_idle = true;
+  b.idle(3);
+  return b.model.seg_entries_log(0);
+}
+
 // A read paused inside a closed segment, then, with capture going on, the segment
 // reopened (RING, +variant=trig) or the table cleared (+variant=arm: an ARM and a new
 // run) and closed again with new entries. The pointer is stale: END = 1 and READY = 0 on
@@ -651,23 +675,7 @@ void reopen_read(Test& t) {
   Bench& b = t.b;
   const std::string variant = b.args.str("variant", "trig");
   const bool arm = variant == "arm";
-  Bench::Setup s;
-  s.seg_log2 = 1;
-  s.ring = true;
-  s.pre = 0;
-  s.post = 3;
-  t.trig.enabled = false;
-  t.bus.every_clock = true;
-  t.bus.seq_data = true;
-  t.bus.hold_idle = true;
-  b.configure(s);
-  t.bus.hold_idle = false;
-  b.command(kCtlArm);
-  b.command(kCtlTrig);
-  t.idle_until([&] { return b.model.seg(0).closed; }, 100, "segment 0 to close");
-  t.bus.hold_idle = true;
-  b.idle(3);
-  const std::vector<it::Entry> old = b.model.seg_entries_log(0);
+  const std::vector<it::Entry> old = close_segment0_ring(t, true);
   IW_CHECK(b.chk, old.size() == 3, "segment 0 closed with %zu entries, expected 3", old.size());
   // Entry 0 through the window.
   b.write(kRdPtr, rd_ptr(0, 0));
@@ -707,22 +715,7 @@ void reopen_read(Test& t) {
 // access included) returns END alone, before and after segment 0 closes again.
 void reopen_partial(Test& t) {
   Bench& b = t.b;
-  Bench::Setup s;
-  s.seg_log2 = 1;
-  s.ring = true;
-  s.pre = 0;
-  s.post = 3;
-  t.trig.enabled = false;
-  t.bus.every_clock = true;
-  t.bus.hold_idle = true;
-  b.configure(s);
-  t.bus.hold_idle = false;
-  b.command(kCtlArm);
-  b.command(kCtlTrig);
-  t.idle_until([&] { return b.model.seg(0).closed; }, 100, "segment 0 to close");
-  t.bus.hold_idle = true;
-  b.idle(3);
-  const std::vector<it::Entry> old = b.model.seg_entries_log(0);
+  const std::vector<it::Entry> old = close_segment0_ring(t, false);
   b.write(kRdPtr, rd_ptr(0, 0));
   uint32_t w0 = t.poll_word0(100, "entry 0");
   IW_CHECK(b.chk, (w0 & kRdReady) != 0, "entry 0 word 0 0x%08X without READY", w0);
