@@ -176,7 +176,7 @@ measured it; targets are the specification's.
 | imp_trace slots dropped while a closed segment is read during capture | 0 | 0: each of 95 reads (24 of whole segments, 5,516 entries) holds consecutive slots | `make test` (trace_top read_during_capture, read_during_capture_ring) |
 | imp_trace segments read back through imp-watch over JTAG and SPI, against both models | every entry equal | 8 runs, 57 segment reads, 1,134 entries, all equal | `make test` (top_trace_sys) |
 | imp_trace worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +16.6 ps (`reg_addr_i` to `reg_rdata_o`, the 600 ps read mux budget) | `make sta-imp_trace` |
-| imp_trace place and route, ASAP7, defaults (two fakeram7_2048x39) | all nets routed, 0 DRC, no negative slack | 7073 nets routed, 0 router DRC violations; setup +277.6 ps (WC) / +628.5 ps (BC), hold +96.9 ps (WC) / +21.4 ps (BC); the reset bench and the capture bench pass on the synthesized and routed netlists | `make pnr-imp_trace` |
+| imp_trace place and route, ASAP7, defaults (two fakeram7_2048x39) | all nets routed, 0 DRC, no negative slack | 9420 nets routed, 0 router DRC violations; setup +47.9 ps (WC, `reg_addr_i` to `reg_rdata_o`) / +340.4 ps (BC), hold +87.4 ps (WC) / +15.1 ps (BC), with minimum port delays; no output tied; the reset bench and the capture bench pass on the synthesized and routed netlists | `make pnr-imp_trace` |
 
 Verilator counts procedural statements as lines; continuous assignments carry no
 line point. The coverage run excludes two places, each with its reason, in
