@@ -72,6 +72,10 @@ Known weaknesses
   ``make sta`` (ideal clocks) does not see; ``make pnr`` times it with the propagated
   clock. A first split that gave ``aux_addr_o`` 200 ps failed ``make pnr`` by -92.1 ps
   at the slow corner: the INDEX flop's clock insertion delay alone was 123 ps.
+- The mailbox tests of ``mbox_c2h_ready_o`` around reset (``top_mailbox`` reset_offer
+  runs, ``mailbox/s6_resets``) run in zero-delay simulation: ``rst_ni`` rising at a clock
+  edge, where the reset synchronizer may take one more edge, is not exercised; the
+  "taken on edge 4 after the rise" check relies on the release after exactly two edges.
 - The JTAG overrun event counts once per run of dropped scans (specification,
   "Debug chain frame"): if software clears JTAG_OVERRUN over SPI in the middle of
   such a run, the later drops of that run do not set it again.
