@@ -167,7 +167,7 @@ measured it; targets are the specification's.
 | RTL line / branch coverage of imp-watch | 90% / 90% per file | 100.0% (536/536) / 100.0% (252/252), every file at 100%; 72 of 72 cover points | `make coverage` |
 | key control properties | proved | 41 tasks: 21 unbounded proofs, 19 cover tasks with every cover reached, 1 reach task | `make formal` |
 | drawn one-line faults caught | 30, at most 2 waived | 29 killed, 1 proved equivalent by eqy (m18), 0 waived | `make mutants` |
-| `.ci/run` wall time | under 30 minutes here; well inside 120 minutes on 2 cores | 302 passed, 0 failed in 1523 s on this 8-core machine, on a clean clone, shared with an imp_trace layout on 4 cores; the 2-core figure (`JOBS=2`, 1690 s) is of an older tree, before imp_trace landed | `.ci/run` |
+| `.ci/run` wall time | under 30 minutes here; well inside 120 minutes on 2 cores | 302 passed, 0 failed in 1249 s on this 8-core machine, on a clean clone of this tree (before this line was written); the 2-core figure (`JOBS=2`, 1690 s) is of an older tree, before imp_trace landed | `.ci/run` |
 | imp-watch worst setup slack, clk_i 2000 ps, slow corner, before placement | >= 0 | +125.5 ps (SPI CS_n synchronizer through the commit and the arbiter to `aux_valid_o`) | `make sta` |
 | imp-watch place and route, ASAP7, NUM_WP = 2, EXT_BSCAN = 0 | all nets routed, 0 DRC, no negative slack | 6362 nets routed, 0 router DRC violations; setup +48.0 ps (WC) / +230.9 ps (BC), both on `aux_addr_o`; hold +16.9 ps (WC) / +11.4 ps (BC), with minimum port delays; exactly the 9 boundary-scan port outputs tied off; TAP reset proof and both gate-level benches pass on the synthesized and routed netlists | `make pnr` |
 | imp_bscan worst setup slack, tck_i 20000 ps, slow corner, before placement | >= 0 | +124.5 ps (functional pin path, 200 ps bound) | `make sta-imp_bscan` |
